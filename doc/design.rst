@@ -1,0 +1,217 @@
+=====================
+Temuka-SDE design
+=====================
+
+This document describes how the units of Temuka-SDE fit together: the streams
+between them, their order and the rules that every unit keeps. The behaviour at
+the ports is in the interface specification. The structs named here are in
+``tmk_pkg``, and ``tmk_top`` only instantiates and wires the units.
+
+Units and streams
+=================
+
+.. code-block:: text
+
+   APB --> tmk_regs --(shadow cfg, frame_start, frame_abort)--> every unit
+
+   AXI AR/R <--> tmk_rd <--> tmk_mesh (node rows)
+                        <--> tmk_tcache left  (lines)
+                        <--> tmk_tcache right (lines)
+
+   tmk_mesh --samples--> tmk_tcache left  --quads--+
+            --samples--> tmk_tcache right --quads--+--> tmk_remap
+                                                        | rectified pixels
+                                                        v
+                  tmk_lbuf (census ring) <--> tmk_cwgt (census)
+                  tmk_lbuf (aggregation ring) <--> tmk_cwgt (weights)
+                                                        | column packets
+                                                        v
+                       tmk_vagg --vertical groups--> tmk_hagg
+                       --horizontal groups--> tmk_sel --left and right
+                       results--> tmk_post --> AXI AW/W/B
+
+Every stream is a valid/ready handshake. A producer holds valid and its payload
+until ready, and a consumer may hold ready low at any time. The stream
+structs and their producers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Struct
+     - From
+     - To
+     - Unit of transfer
+   * - read requests
+     - ``tmk_rd_req_t``
+     - mesh, caches
+     - ``tmk_rd``
+     - one burst
+   * - read beats
+     - ``tmk_rd_beat_t``
+     - ``tmk_rd``
+     - mesh, caches
+     - one R beat, no ready
+   * - samples
+     - ``tmk_sample_t``
+     - ``tmk_mesh``
+     - ``tmk_tcache``
+     - one 2x2 footprint
+   * - quads
+     - ``tmk_quad_t``
+     - ``tmk_tcache``
+     - ``tmk_remap``
+     - four texels
+   * - rectified pixels
+     - ``tmk_rect_px_t``
+     - ``tmk_remap``
+     - ``tmk_lbuf``
+     - one pixel of both cameras
+   * - census columns
+     - ``tmk_census_col_t``
+     - ``tmk_lbuf``
+     - ``tmk_cwgt``
+     - 7 rows of one column
+   * - aggregation words
+     - ``tmk_agg_word_t``
+     - ``tmk_cwgt``
+     - ``tmk_lbuf``
+     - one pixel with its census codes
+   * - aggregation columns
+     - ``tmk_agg_col_t``
+     - ``tmk_lbuf``
+     - ``tmk_cwgt``
+     - 31 rows of one column
+   * - column packets
+     - ``tmk_col_pkt_t``
+     - ``tmk_cwgt``
+     - ``tmk_vagg``
+     - one column step
+   * - vertical groups
+     - ``tmk_vgroup_t``
+     - ``tmk_vagg``
+     - ``tmk_hagg``
+     - 16 disparities of one column step
+   * - horizontal groups
+     - ``tmk_hgroup_t``
+     - ``tmk_hagg``
+     - ``tmk_sel``
+     - 16 disparities of one output pixel
+   * - left results
+     - ``tmk_left_res_t``
+     - ``tmk_sel``
+     - ``tmk_post``
+     - one output pixel
+   * - right results
+     - ``tmk_right_res_t``
+     - ``tmk_sel``
+     - ``tmk_post``
+     - one final right disparity
+
+Frame control
+=============
+
+``tmk_regs`` drives the shadow configuration ``cfg``, the one-cycle
+``frame_start`` pulse and the ``frame_abort`` level. The shadow takes its new
+value at the clock edge that raises ``frame_start`` and holds until the next
+one, so ``cfg`` is stable for a whole frame. A configuration that fails a check
+never produces ``frame_start``.
+
+``frame_abort`` rises after an error event or a software abort and falls when
+the frame ends. While it is high every unit except ``tmk_rd`` and ``tmk_post``
+clears its per-frame state and holds its valid outputs low. ``tmk_rd`` raises no
+new ``ar_valid``, keeps a raised one until ``ar_ready``, and accepts and routes
+every outstanding beat. ``tmk_post`` raises no new ``aw_valid``, completes any
+burst whose AW is up or issued, and collects every B. Clients of ``tmk_rd``
+accept beats at any time, also while aborting.
+
+``tmk_post`` pulses ``frame_done`` when the last B of both planes has returned.
+``tmk_regs`` ends a normal frame once it has seen ``frame_done`` with
+``rd_idle`` high, and an aborting frame once ``rd_idle`` and ``wr_idle`` are
+both high. ``tmk_rd`` and ``tmk_post`` report AXI errors as one-cycle events in
+``tmk_err_t``, and the units report counter increments in ``tmk_count_t``.
+
+Read manager clients
+====================
+
+A client sends ``tmk_rd_req_t`` with a 32-bit 16-byte-aligned address, ``len``
+(beats minus one, at most 15) and a tag of its own choosing. ``tmk_rd``
+allocates an AXI ID, issues the burst and returns each beat to that client with
+its tag, the beat index within the burst, ``last`` and ``err`` (the beat's
+response was not OKAY). Beats of one burst arrive in order, and beats of
+different bursts may interleave. ``rd_beat_valid`` has no ready, so a client
+must accept one beat in every cycle.
+
+The clients are the mesh fetcher (client 0, fixed priority) and the left and
+right tile caches (clients 1 and 2, round robin).
+
+Pixel order
+===========
+
+Every stream from ``tmk_mesh`` to ``tmk_post`` is in raster order of output
+pixels, and no stream carries a gap between rows.
+
+Samples
+-------
+
+For each output pixel ``tmk_mesh`` sends the left luma sample and then the left
+chroma sample to the left cache, and the right luma sample to the right cache.
+A sample carries the clamped tap columns and rows, the 6-bit fractions and the
+outside flag of its camera. Chroma samples carry ``chroma`` set, and their
+columns count chroma samples (two bytes each). The caches return quads in the
+order of their samples, and ``tmk_remap`` joins one left luma quad, one left
+chroma quad and one right luma quad into a rectified pixel.
+
+Column steps
+------------
+
+``tmk_cwgt`` emits one column packet per column step. The steps are
+``(y, xc)`` for every row ``y`` and column ``xc`` in raster order, followed by
+15 phantom steps with ``phantom`` set, ``y = H-1`` and ``xc = W`` to ``W+14``.
+A step carries, for the 31 rows ``y-15`` to ``y+15`` (index ``j`` is row
+``y - 15 + j``), the left and right census codes of column ``xc`` and the
+vertical weight codes. Rows outside the frame, and every row of a phantom step,
+have weight code 0.
+
+Each step also carries the side information of one output pixel. Step ``k`` in
+the sequence (counting phantoms) forms output pixel ``k - 15`` in raster order,
+so the first 15 steps form no output (``out_valid`` low). For a valid output
+``(out_x, out_y)`` the side carries the 31 horizontal weight codes for columns
+``out_x - 15`` to ``out_x + 15`` (index ``i`` is column ``out_x - 15 + i``),
+zero for columns outside the frame, and the output pixel's ``inv_left`` and
+``inv_right``. ``frame_last`` marks the last step.
+
+Groups
+------
+
+At ``G = NDISP / 16`` groups per step, ``tmk_vagg`` emits for each step the
+groups ``g = 0`` to ``G-1`` in order, lane ``l`` holding disparity ``16g + l``,
+each with the step's side information. ``tmk_hagg`` keeps the vertical sums of
+the last 31 steps and for each step with ``out_valid`` emits ``G`` horizontal
+groups of output ``(out_x, out_y)``. Window column ``i`` is the step
+``30 - i`` steps back, which is column ``out_x - 15 + i`` of the same row
+wherever its weight is nonzero.
+
+Results
+-------
+
+``tmk_sel`` emits one left result per output pixel in raster order. The result
+carries the 7.4 disparity before the left-right check and median, the integer
+winner ``d1``, the confidence and ``invalid`` (uniqueness failed or
+``inv_left``). It emits the final right disparities ``dR(xr, y)`` in raster
+order of ``xr``, each with the right pixel's ``inv_right``. Right pixel ``xr``
+is final once left pixel ``min(xr + D - 1, W - 1)`` of its row has been
+evaluated.
+
+``tmk_post`` delays each left result until the right result of its own column
+is final, applies the checks of the output rule, runs the median and writes
+both planes.
+
+Pixel period
+============
+
+A pixel is ``G`` groups, and the pixel period is ``P = max(G, 2)`` cycles, so
+that every single-port line-buffer bank has a read slot and a write slot per
+pixel. Only ``G = 8`` has a throughput target. At smaller ``G`` a unit may hold
+off its input while its own buffers are busy. A stall anywhere in the engine
+holds the whole engine, and the rings and FIFOs upstream absorb it.

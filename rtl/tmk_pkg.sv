@@ -1,0 +1,396 @@
+// Temuka-SDE shared configuration and unit-boundary types
+package tmk_pkg;
+
+  // Build-time configuration, one struct for the whole block
+  typedef struct packed {
+    int unsigned MaxWidth;
+    int unsigned MaxHeight;
+    int unsigned MaxDisp;
+    int unsigned Lanes;
+    int unsigned Window;
+    int unsigned CensusPoints;
+    int unsigned CensusWindow;
+    int unsigned CensusRingRows;
+    int unsigned AggRingRows;
+    int unsigned CacheBytes;
+    int unsigned CacheWays;
+    int unsigned LineBytes;
+    int unsigned LeftFifoDepth;
+    int unsigned RightFifoDepth;
+    int unsigned MeshRowBuffers;
+    int unsigned ReadIds;
+    int unsigned HistoryDepth;
+    int unsigned AxiAddrWidth;
+    int unsigned AxiDataWidth;
+    int unsigned AxiIdWidth;
+    int unsigned ApbAddrWidth;
+  } tmk_cfg_t;
+
+  localparam tmk_cfg_t TmkDefaultCfg = '{
+    MaxWidth:       1280,
+    MaxHeight:      800,
+    MaxDisp:        128,
+    Lanes:          16,
+    Window:         31,
+    CensusPoints:   24,
+    CensusWindow:   7,
+    CensusRingRows: 8,
+    AggRingRows:    32,
+    CacheBytes:     16384,
+    CacheWays:      4,
+    LineBytes:      64,
+    LeftFifoDepth:  64,
+    RightFifoDepth: 32,
+    MeshRowBuffers: 3,
+    ReadIds:        16,
+    HistoryDepth:   256,
+    AxiAddrWidth:   32,
+    AxiDataWidth:   128,
+    AxiIdWidth:     4,
+    ApbAddrWidth:   12
+  };
+
+  // Field widths of the types below, sized for the default configuration
+  localparam int unsigned CoordWidth = 11;
+  localparam int unsigned AddrWidth = TmkDefaultCfg.AxiAddrWidth;
+  localparam int unsigned DataWidth = TmkDefaultCfg.AxiDataWidth;
+  localparam int unsigned IdWidth = TmkDefaultCfg.AxiIdWidth;
+  localparam int unsigned StrbWidth = DataWidth / 8;
+  localparam int unsigned LaneCount = TmkDefaultCfg.Lanes;
+  localparam int unsigned WindowSize = TmkDefaultCfg.Window;
+  localparam int unsigned HalfWindowSize = WindowSize / 2;
+  localparam int unsigned CensusPointCount = TmkDefaultCfg.CensusPoints;
+  localparam int unsigned CensusWindowSize = TmkDefaultCfg.CensusWindow;
+  localparam int unsigned CodeWidth = CensusPointCount;
+  localparam int unsigned CostWidth = $clog2(CensusPointCount + 1);
+  localparam int unsigned WeightCodeWidth = 3;
+  localparam int unsigned WeightTableSize = 30;
+  localparam int unsigned DispWidth = $clog2(TmkDefaultCfg.MaxDisp);
+  localparam int unsigned GroupWidth = $clog2(TmkDefaultCfg.MaxDisp / LaneCount);
+  localparam int unsigned LaneWidth = $clog2(LaneCount);
+  localparam int unsigned VSumWidth = 16;
+  localparam int unsigned HSumWidth = 27;
+  localparam int unsigned OutDispWidth = 16;
+  localparam int unsigned ConfWidth = 8;
+  localparam int unsigned FracWidth = 6;
+  localparam int unsigned RdTagWidth = 8;
+  localparam int unsigned BeatWidth = 4;
+  localparam int unsigned RegAddrWidth = TmkDefaultCfg.ApbAddrWidth;
+  localparam int unsigned RegWidth = 32;
+
+  // Bounds of the aggregation sums, asserted in the units
+  localparam int unsigned VSumBound = CensusPointCount * 64 * WindowSize;
+  localparam int unsigned HSumBound = VSumBound * 64 * WindowSize;
+
+  localparam logic [OutDispWidth-1:0] DispInvalid = '1;
+
+  typedef logic [CoordWidth-1:0] coord_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [WeightCodeWidth-1:0] wcode_t;
+  typedef logic [VSumWidth-1:0] vsum_t;
+  typedef logic [HSumWidth-1:0] hsum_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI4 and APB4 channel types, the defaults of the top's type parameters
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [AddrWidth-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic                 lock;
+    logic [3:0]           cache;
+    logic [2:0]           prot;
+    logic [3:0]           qos;
+    logic [3:0]           region;
+  } tmk_axi_ax_t;
+
+  typedef tmk_axi_ax_t tmk_axi_ar_t;
+  typedef tmk_axi_ax_t tmk_axi_aw_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [StrbWidth-1:0] strb;
+    logic                 last;
+  } tmk_axi_w_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    logic [1:0]         resp;
+  } tmk_axi_b_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [DataWidth-1:0] data;
+    logic [1:0]           resp;
+    logic                 last;
+  } tmk_axi_r_t;
+
+  typedef struct packed {
+    tmk_axi_aw_t aw;
+    logic        aw_valid;
+    tmk_axi_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+    tmk_axi_ar_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } tmk_axi_req_t;
+
+  typedef struct packed {
+    logic       aw_ready;
+    logic       ar_ready;
+    logic       w_ready;
+    logic       b_valid;
+    tmk_axi_b_t b;
+    logic       r_valid;
+    tmk_axi_r_t r;
+  } tmk_axi_rsp_t;
+
+  typedef struct packed {
+    logic [RegAddrWidth-1:0] paddr;
+    logic [2:0]              pprot;
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [RegWidth-1:0]     pwdata;
+    logic [RegWidth/8-1:0]   pstrb;
+  } tmk_apb_req_t;
+
+  typedef struct packed {
+    logic                pready;
+    logic [RegWidth-1:0] prdata;
+    logic                pslverr;
+  } tmk_apb_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespExOkay = 2'b01;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [2:0] AxiSize16 = 3'd4;
+  localparam logic [3:0] AxiCacheModifiable = 4'b0011;
+
+  // ---------------------------------------------------------------------------
+  // Frame configuration, the shadow copy taken at frame start
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic signed [2:0] dx;
+    logic signed [2:0] dy;
+  } tmk_census_point_t;
+
+  typedef struct packed {
+    coord_t                                      width;
+    coord_t                                      height;
+    logic [DispWidth:0]                          ndisp;
+    logic                                        outside_invalid;
+    addr_t                                       ly_base;
+    addr_t                                       ly_stride;
+    addr_t                                       luv_base;
+    addr_t                                       luv_stride;
+    addr_t                                       ry_base;
+    addr_t                                       ry_stride;
+    addr_t                                       mesh_l_base;
+    addr_t                                       mesh_l_stride;
+    addr_t                                       mesh_r_base;
+    addr_t                                       mesh_r_stride;
+    addr_t                                       disp_base;
+    addr_t                                       disp_stride;
+    addr_t                                       conf_base;
+    addr_t                                       conf_stride;
+    logic [$clog2(CensusPointCount+1)-1:0]           census_count;
+    tmk_census_point_t [CensusPointCount-1:0]        census_point;
+    logic [2:0]                                  weight_shift;
+    wcode_t [WeightTableSize-1:0]                weight_table;
+    logic [7:0]                                  uniqueness;
+    logic                                        lr_enable;
+    logic [DispWidth-1:0]                        lr_threshold;
+    logic                                        median_enable;
+    logic                                        refine_enable;
+    logic [2:0]                                  conf_gain;
+  } tmk_frame_cfg_t;
+
+  // Error events and per-frame counter increments, one-cycle pulses
+  typedef struct packed {
+    logic rd_slverr;
+    logic rd_decerr;
+    logic wr_slverr;
+    logic wr_decerr;
+  } tmk_err_t;
+
+  typedef struct packed {
+    logic rd_burst;
+    logic wr_burst;
+    logic miss_left;
+    logic miss_right;
+    logic invalid_pixel;
+  } tmk_count_t;
+
+  // ---------------------------------------------------------------------------
+  // Read manager clients
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    RdClientMesh  = 2'd0,
+    RdClientLeft  = 2'd1,
+    RdClientRight = 2'd2
+  } tmk_rd_client_e;
+
+  localparam int unsigned RdClients = 3;
+
+  typedef struct packed {
+    addr_t                 addr;
+    logic [BeatWidth-1:0]  len;
+    logic [RdTagWidth-1:0] tag;
+  } tmk_rd_req_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0]  data;
+    logic [RdTagWidth-1:0] tag;
+    logic [BeatWidth-1:0]  beat;
+    logic                  last;
+    logic                  err;
+  } tmk_rd_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Front end: sample requests, texel quads, rectified pixels
+  // ---------------------------------------------------------------------------
+
+  // Taps are already clamped into the plane; x in texels of the plane
+  typedef struct packed {
+    logic                  chroma;
+    coord_t                x0;
+    coord_t                x1;
+    coord_t                y0;
+    coord_t                y1;
+    logic [FracWidth-1:0]  frac_x;
+    logic [FracWidth-1:0]  frac_y;
+    logic                  outside;
+  } tmk_sample_t;
+
+  // Texel order: 0 = (x0, y0), 1 = (x1, y0), 2 = (x0, y1), 3 = (x1, y1).
+  // Luma uses bits 7:0; chroma carries U in 7:0 and V in 15:8.
+  typedef struct packed {
+    logic                  chroma;
+    logic [3:0][15:0]      texel;
+    logic [FracWidth-1:0]  frac_x;
+    logic [FracWidth-1:0]  frac_y;
+    logic                  outside;
+  } tmk_quad_t;
+
+  typedef struct packed {
+    logic [7:0] y_left;
+    logic [7:0] u_left;
+    logic [7:0] v_left;
+    logic [7:0] y_right;
+    logic       inv_left;
+    logic       inv_right;
+  } tmk_rect_px_t;
+
+  // ---------------------------------------------------------------------------
+  // Line buffers and census (tmk_lbuf <-> tmk_cwgt)
+  // ---------------------------------------------------------------------------
+
+  // One 7-row column of the census ring, rows y-3 to y+3 (index 0 is y-3)
+  typedef struct packed {
+    tmk_rect_px_t [CensusWindowSize-1:0] px;
+    coord_t                          x;
+    coord_t                          y;
+    logic                            row_last;
+    logic                            frame_last;
+  } tmk_census_col_t;
+
+  typedef struct packed {
+    logic [7:0] y_left;
+    logic [7:0] u_left;
+    logic [7:0] v_left;
+    code_t      code_left;
+    code_t      code_right;
+    logic       inv_left;
+    logic       inv_right;
+  } tmk_agg_word_t;
+
+  // One 31-row column of the aggregation ring for center row y (index 0 is y-15)
+  typedef struct packed {
+    tmk_agg_word_t [WindowSize-1:0] word;
+    logic [WindowSize-1:0]          row_valid;
+    coord_t                     xc;
+    coord_t                     y;
+    logic                       phantom;
+    logic                       frame_last;
+  } tmk_agg_col_t;
+
+  // ---------------------------------------------------------------------------
+  // Aggregation streams
+  // ---------------------------------------------------------------------------
+
+  // Horizontal side information for output pixel (out_x, out_y); out_valid is
+  // low for the steps that would form an output of row -1
+  typedef struct packed {
+    wcode_t [WindowSize-1:0] wh;
+    coord_t              out_x;
+    coord_t              out_y;
+    logic                out_valid;
+    logic                inv_left;
+    logic                inv_right;
+    logic                frame_last;
+  } tmk_hside_t;
+
+  // One column step: 31 left and right codes at column xc, vertical weights
+  typedef struct packed {
+    code_t [WindowSize-1:0]  code_left;
+    code_t [WindowSize-1:0]  code_right;
+    wcode_t [WindowSize-1:0] wv;
+    coord_t              xc;
+    coord_t              y;
+    logic                phantom;
+    tmk_hside_t          side;
+  } tmk_col_pkt_t;
+
+  // One disparity group of vertical sums, lanes in disparity order
+  typedef struct packed {
+    vsum_t [LaneCount-1:0]       vsum;
+    logic [GroupWidth-1:0]   group;
+    logic                    group_last;
+    tmk_hside_t              side;
+  } tmk_vgroup_t;
+
+  // One disparity group of horizontal sums for output pixel (x, y)
+  typedef struct packed {
+    hsum_t [LaneCount-1:0]       hsum;
+    logic [GroupWidth-1:0]   group;
+    logic                    group_last;
+    coord_t                  x;
+    coord_t                  y;
+    logic                    inv_left;
+    logic                    inv_right;
+    logic                    frame_last;
+  } tmk_hgroup_t;
+
+  // ---------------------------------------------------------------------------
+  // Selection results
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [OutDispWidth-1:0] disp;
+    logic [DispWidth-1:0]    d1;
+    logic [ConfWidth-1:0]    conf;
+    logic                    invalid;
+    coord_t                  x;
+    coord_t                  y;
+    logic                    frame_last;
+  } tmk_left_res_t;
+
+  typedef struct packed {
+    logic [DispWidth-1:0] disp;
+    logic                 inv_right;
+    coord_t               x;
+    coord_t               y;
+    logic                 frame_last;
+  } tmk_right_res_t;
+
+endpackage
