@@ -381,7 +381,8 @@ Register map
      - RW
      - see below
      - Weight codes, entry ``k`` in register ``k / 8``, bits
-       ``[4(k mod 8) + 2 : 4(k mod 8)]``
+       ``[4(k mod 8) + 2 : 4(k mod 8)]``; the places of entries 30 and 31
+       read zero and ignore writes
    * - 0x080
      - ``UNIQUENESS``
      - RW
@@ -759,11 +760,31 @@ Confidence
 Right view
 ----------
 
-The right disparity of right pixel ``(xr, y)`` uses the same costs::
+The right view reuses the left costs, but each candidate belongs to a different
+left pixel, and the sums of two left pixels differ in their total weight. A
+textured pixel with few similar neighbours has a small total weight and would
+win every right pixel it can reach. The right view therefore compares costs
+normalized by the total weight of their left pixel. The column weight and the
+total weight are::
 
-    dR(xr, y) = lowest d in [0, min(D-1, W-1-xr)] of minimum H(xr + d, y, d)
+    Sv(x, y) = sum over j = -15..15 with 0 <= y+j < H of w((x, y), (x, y+j))
+    Wt(x, y) = sum over i = -15..15 with 0 <= x+i < W of
+               w((x, y), (x+i, y)) * Sv(x+i, y)
 
-It is an integer.
+``Sv`` is at most 1,984 (11 bits) and ``Wt`` at most 3,936,256 (22 bits). For
+``Wt > 0`` let ``e = floor(log2 Wt)`` and ``r = floor(2^(e+9) / Wt)``, so that
+``256 < r <= 512``, and::
+
+    Hn(x, y, d) = (H(x, y, d) * r) >> e
+
+For ``Wt = 0`` every ``H`` of the pixel is 0 and ``Hn`` is 0. ``Hn`` is at most
+24 x 512 = 12,288 (14 bits). The right disparity of right pixel ``(xr, y)`` is::
+
+    dR(xr, y) = lowest d in [0, min(D-1, W-1-xr)] of minimum Hn(xr + d, y, d)
+
+It is an integer. The left winner, the second cost, refinement and confidence
+use ``H`` itself, because normalizing by a per-pixel constant would not change
+the left winner.
 
 Output
 ------
