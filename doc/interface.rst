@@ -109,11 +109,11 @@ address is 16-byte aligned and no burst crosses a 4 KB boundary.
 Reads use the IDs 0 to 15, at most one burst per ID outstanding, so at most 16
 read bursts are outstanding. Read data of different IDs may return in any order
 and may interleave beat by beat; the block accepts every order. ``r_ready`` is
-high whenever the block is out of reset, so the block never stalls the R
+high from the first clock edge after reset, so the block never stalls the R
 channel. A read burst is 4 beats (a cache line) or up to 16 beats (mesh rows).
 
 Writes use ID 0 only, so B responses return in order. ``b_ready`` is high
-whenever the block is out of reset. Every W beat has all 16 strobes set. The
+from the first clock edge after reset. Every W beat has all 16 strobes set. The
 block raises ``aw_valid`` only once every beat of the burst is buffered, and it
 may present W beats before, with or after their AW. A VALID, once raised, stays
 high with its payload unchanged until the matching READY.
@@ -226,6 +226,8 @@ Registers
 =========
 
 All registers are 32 bits wide. Fields not listed read zero and ignore writes.
+The base and stride registers store all 32 bits, and their alignment is
+checked at launch.
 The configuration registers (offsets 0x020 to 0x15C) are working copies.
 Writing them never affects a running frame, because the block copies all of
 them into a shadow at frame launch (see `Frame sequence`_).
@@ -521,6 +523,8 @@ sequence`_). Offsets are from the record base (0x200 or 0x240).
      - Output pixels written as 0xFFFF
 
 The counters are 32 bits, start at zero at launch and saturate at 0xFFFFFFFF.
+In a frame that ended with a cause they count what happened up to its end and
+are otherwise undefined.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +777,7 @@ total weight are::
 
 ``Sv`` is at most 1,984 (11 bits) and ``Wt`` at most 3,936,256 (22 bits). For
 ``Wt > 0`` let ``e = floor(log2 Wt)`` and ``r = floor(2^(e+9) / Wt)``, so that
-``256 < r <= 512``, and::
+``256 <= r <= 512``, and::
 
     Hn(x, y, d) = (H(x, y, d) * r) >> e
 
