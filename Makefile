@@ -1,0 +1,80 @@
+# Temuka-SDE build, lint, test and elaboration
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+BUILD := build
+SEED ?= 1
+BUILD_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
+# CI has the machine to itself, a shared session machine takes two tests at a time
+TEST_JOBS ?= $(if $(CI),4,2)
+
+# Verilator testbench build shared by unit and top-level tests. A test must
+# exit non-zero on any failure and print MISMATCH for a data error and WATCHDOG
+# for a hung run, so that make mutants can tell a kill from a crash.
+VERILATOR := verilator
+VERILATOR_SIM := $(VERILATOR) --binary --assert --x-initial unique --x-assign unique \
+  -j $(BUILD_JOBS) -O2 -CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# $(call tmk_sim,NAME,TOP,SOURCES,VERILATOR_FLAGS,PLUSARGS) builds and runs one testbench
+define tmk_sim
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR_SIM) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(2) $(3) > $(BUILD)/$(1).build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(1).build.log; echo "BUILD FAILED $(1)"; exit 1; }
+	$(BUILD)/$(1)/V$(2) $(SIM_ARGS) $(5)
+endef
+
+UNIT_TESTS :=
+TOP_TESTS :=
+MODEL_TESTS :=
+FORMAL_TESTS :=
+include $(wildcard dv/unit/*/unit.mk)
+include dv/model/model.mk
+-include dv/harness/harness.mk
+include $(wildcard formal/*/formal.mk)
+include syn/pnr/pnr.mk
+
+.PHONY: all lint test elab format format-check mutants clean
+
+all: lint test elab
+
+lint:
+	@tools/lint.sh
+
+test:
+	@mkdir -p $(BUILD)
+	@tools/run_tests.sh $(TEST_JOBS) $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+# Before the top exists, every module that is present is elaborated as its own top
+ELAB_TOP := $(if $(wildcard rtl/tmk_top.sv),tmk_top,)
+elab:
+	@mkdir -p $(BUILD)/elab
+	@date +%s > $(BUILD)/elab/start
+	@if [ -n "$(ELAB_TOP)" ]; then cp syn/tmk_syn.f $(BUILD)/elab/syn.f; else \
+	  echo "NOTE elab: rtl/tmk_top.sv does not exist, elaborating the existing modules"; \
+	  grep -v '^//' syn/tmk_syn.f | while read -r file; do [ ! -f "$$file" ] || echo "$$file"; done \
+	    > $(BUILD)/elab/syn.f; fi
+	@rm -f $(BUILD)/elab/yosys.log $(BUILD)/elab/elab.json
+	@TMPDIR=/tmp ELAB_TOP="$(ELAB_TOP)" ELAB_FILELIST=$(BUILD)/elab/syn.f \
+	  ELAB_JSON=$(BUILD)/elab/elab.json yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl \
+	  > /dev/null 2>&1; status=$$?; \
+	  python3 tools/elab_check.py $(BUILD)/elab/yosys.log $(BUILD)/elab/elab.json; check=$$?; \
+	  if [ $$status -ne 0 ]; then tail -20 $(BUILD)/elab/yosys.log; echo "elab: FAIL (yosys exit $$status)"; fi; \
+	  echo "elab: done in $$(( $$(date +%s) - $$(cat $(BUILD)/elab/start) )) s"; \
+	  [ $$status -eq 0 ] && [ $$check -eq 0 ]
+
+SV_SOURCES = $(shell find rtl dv syn -name '*.sv' 2>/dev/null)
+
+format:
+	verible-verilog-format --inplace $(SV_SOURCES)
+
+format-check:
+	@verible-verilog-format --verify --inplace $(SV_SOURCES) && echo "format-check: PASS" \
+	  || { echo "format-check: FAIL"; exit 1; }
+
+mutants:
+	@tools/mutants_run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,34 @@
+# OpenROAD flow configuration for one unit of Temuka-SDE on ASAP7.
+# The same file serves every unit; UNIT selects the top module.
+UNIT ?= tmk_regs
+TMK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = tmk_$(UNIT)
+
+# Package first, then every source of the synthesis build; the flow keeps only
+# what the selected top needs
+export VERILOG_FILES = $(addprefix $(TMK_ROOT)/,$(shell grep -v '^//' $(TMK_ROOT)/syn/tmk_syn.f))
+export SDC_FILE = $(TMK_ROOT)/syn/pnr/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Every fakeram shape the RAM wrapper may pick
+FAKERAMS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+export ADDITIONAL_LEFS = $(foreach r,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(r).lef)
+export ADDITIONAL_LIBS = $(foreach r,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(r).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export SKIP_INCREMENTAL_REPAIR = 1

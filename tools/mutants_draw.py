@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults with shuf and append them to the mutant table.
+
+Lines are drawn from the units' RTL, half from control logic and half from
+data paths, by shuf with a random source made from a fixed seed. Each line
+then gets one fault from a fixed list of operators.
+"""
+import argparse
+import pathlib
+import random
+import re
+import subprocess
+import sys
+
+UNITS = ["regs", "rd", "mesh", "tcache", "remap", "lbuf", "cwgt", "vagg", "hagg", "sel", "post"]
+TABLE = pathlib.Path("dv/mutants/table.tsv")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|valid|ready|state|req|ack|busy|done|start|abort|pending|enable|full|"
+    r"empty|last|first|stall|grant|count|error|irq|_en\b")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
+                  r"typedef|function|endfunction|for\b|else\s*\$|\$)|rst_ni|\|->|\|=>|->")
+DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t)\b[^=]*;")
+PROPERTY = re.compile(r"\b(assert|assume|cover|property)\b")
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\.\[\]:+\-\s']*?\s(<=|=)\s")
+
+
+def split_assignment(text):
+    """Return the index after the assignment operator, or 0 if there is none."""
+    match = ASSIGN.match(text)
+    return match.end() if match else 0
+
+
+def operators(text):
+    """Every applicable fault of a line, as (name, new text)."""
+    found = []
+    start = split_assignment(text)
+    head, body = text[:start], text[start:]
+    condition = re.match(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)?\s*$", text)
+    if condition:
+        prefix, expression, tail = condition.group(1), condition.group(2), condition.group(3) or ""
+        found.append(("invert condition", f"{prefix}(!({expression})){tail}"))
+        found.append(("condition to 0", f"{prefix}(1'b0){tail}"))
+        found.append(("condition to 1", f"{prefix}(1'b1){tail}"))
+    swaps = [("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"), (" & ", " | "),
+             (" | ", " & "), (" + ", " - "), (" - ", " + ")]
+    for old, new in swaps:
+        if old in body:
+            found.append((f"swap {old.strip()}", head + body.replace(old, new, 1)))
+    comparison = re.search(r"(?<![<>=!])(<|>)(?![<>=])", body)
+    if comparison:
+        index = comparison.start()
+        found.append(("widen comparison", head + body[:index + 1] + "=" + body[index + 1:]))
+    comparison = re.search(r"(<=|>=)", body)
+    if comparison:
+        index = comparison.start()
+        found.append(("narrow comparison", head + body[:index + 1] + body[index + 2:]))
+    # Constants outside bit selects, which would only change a width
+    number = None
+    for match in re.finditer(r"(\d+'d)?\b(\d+)\b(?!')", body):
+        depth = body[:match.start()].count("[") - body[:match.start()].count("]")
+        if depth == 0 and not re.match(r"^\d+'[bh]", body[match.start():]):
+            number = match
+            break
+    if number:
+        value = int(number.group(2))
+        new_value = value + 1 if value == 0 else value - 1
+        new = body[:number.start(2)] + str(new_value) + body[number.end(2):]
+        found.append(("constant off by one", head + new))
+    reset = re.match(r"^(\s*[\w\.\[\]:]+\s*<=\s*)('0|'1|1'b0|1'b1)(\s*;.*)$", text)
+    if reset:
+        flipped = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}[reset.group(2)]
+        found.append(("reset value", reset.group(1) + flipped + reset.group(3)))
+    return [(name, new) for name, new in found if new != text]
+
+
+def unit_of(path):
+    name = path.stem[len("tmk_"):]
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip() or line.startswith("id\t"):
+            continue
+        rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def shuf(lines, count, seed, work):
+    source = work / f"random_source_{seed}"
+    source.write_bytes(random.Random(seed).randbytes(1 << 20))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def default_test(unit):
+    target = f"unit-{unit}"
+    for makefile in pathlib.Path("dv/unit").glob("*/unit.mk"):
+        if re.search(rf"^{re.escape(target)}\s*:", makefile.read_text(), re.MULTILINE):
+            return target
+    return "test"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows to draw")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units")
+    parser.add_argument("--test", action="append", default=[],
+                        help="unit=make-target, default unit-<unit> or test")
+    arguments = parser.parse_args()
+
+    units = arguments.units.split(",")
+    tests = dict(item.split("=", 1) for item in arguments.test)
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    # Candidate lines with at least one applicable fault
+    candidates = {"control": [], "data": []}
+    for path in sorted(pathlib.Path("rtl").glob("tmk_*.sv")):
+        unit = unit_of(path)
+        if unit not in units:
+            continue
+        in_property = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            # Assertions are not product logic
+            if PROPERTY.search(text):
+                in_property = True
+            if in_property:
+                in_property = not text.rstrip().endswith(";")
+                continue
+            if (SKIP.search(text) or DECLARATION.match(text) or not text.strip()
+                    or (str(path), str(number)) in taken):
+                continue
+            if operators(text):
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                candidates[kind].append(f"{path}:{number}")
+
+    work = pathlib.Path("build/mutants")
+    work.mkdir(parents=True, exist_ok=True)
+    control_count = arguments.count // 2
+    drawn = [("control", line) for line in
+             shuf(candidates["control"], control_count, arguments.seed, work)]
+    drawn += [("data", line) for line in
+              shuf(candidates["data"], arguments.count - control_count, arguments.seed + 1, work)]
+    if len(drawn) < arguments.count:
+        print(f"mutants_draw: only {len(drawn)} lines available for {arguments.count} rows")
+
+    # Fault per line, picked with the same seed
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    new_rows = []
+    for kind, location in drawn:
+        file_name, number = location.rsplit(":", 1)
+        text = pathlib.Path(file_name).read_text().splitlines()[int(number) - 1]
+        name, mutated = random.Random(f"{arguments.seed}:{location}").choice(operators(text))
+        unit = unit_of(pathlib.Path(file_name))
+        new_rows.append({
+            "id": f"m{next_id:03d}", "unit": unit, "file": file_name, "line": number,
+            "kind": kind, "old": text.strip(), "new": mutated.strip(),
+            "test": tests.get(unit, default_test(unit)), "status": "drawn"})
+        next_id += 1
+
+    with TABLE.open("a") as handle:
+        for row in new_rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    print(f"mutants_draw: appended {len(new_rows)} rows to {TABLE}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

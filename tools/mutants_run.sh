@@ -1,0 +1,93 @@
+#!/usr/bin/env bash
+# Run the mutant table rows of joined units, each on its own copy of the tree
+#
+# A row is killed only when its test fails by an assertion, a MISMATCH or a
+# WATCHDOG report. A build error, a crash or a wall-clock time-out is no kill.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+table=dv/mutants/table.tsv
+joined=dv/mutants/joined.txt
+out=build/mutants
+jobs=${MUTANT_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-1800}
+mkdir -p "$out"
+
+units=$(grep -v '^#' "$joined" | tr -s ' \n' ' ')
+rows=$(awk -F'\t' -v units=" $units " '
+  /^#/ || $1 == "id" || NF < 9 { next }
+  index(units, " " $2 " ") { print $1 }' "$table")
+if [ -z "$rows" ]; then
+  echo "FAIL mutants: no table rows for the joined units ($units)"
+  echo "mutants: 0 passed, 1 failed"
+  exit 1
+fi
+
+run_row() {
+  local id=$1
+  local row file line old new target status copy log
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ _ file line _ old new target status <<<"$row"
+  if [ -z "$row" ] || [ ! -f "$file" ]; then
+    echo "$id line-gone ${file:-row missing}"
+    return
+  fi
+  copy=$out/$id
+  log=$out/$id.log
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # Apply the fault to the copy only
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PYTHON'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+if text.strip() != old:
+    sys.exit(1)
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PYTHON
+  then
+    echo "$id line-gone $file:$line"
+    return
+  fi
+
+  timeout "$limit" make -C "$copy" --no-print-directory "$target" >"$log" 2>&1
+  local code=$?
+  local logs=("$log")
+  [ -d "$copy/build/logs/test" ] && logs+=("$copy"/build/logs/test/*.log)
+  if [ "$code" -eq 0 ]; then
+    result=survived
+  elif [ "$code" -eq 124 ]; then
+    result=timeout
+  elif grep -qE 'Assertion failed|MISMATCH|WATCHDOG' "${logs[@]}"; then
+    result=killed
+  elif grep -qE '^%Error|BUILD FAILED|: error:|Exiting due to' "${logs[@]}"; then
+    result=build-error
+  else
+    result=crash
+  fi
+  [ "$result" = survived ] && [[ "$status" == waived* ]] && result=waived
+  echo "$id $result $file:$line $target"
+}
+
+results=$out/results.txt
+: >"$results"
+for id in $rows; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_row "$id" | tee -a "$results" &
+done
+wait
+
+killed=$(grep -cE ' (killed|waived) ' "$results")
+other=$(grep -vcE ' (killed|waived) ' "$results")
+for kind in survived timeout build-error crash line-gone waived; do
+  count=$(grep -c " $kind " "$results")
+  [ "$count" -eq 0 ] || echo "mutants: $count $kind"
+done
+echo "mutants: $killed passed, $other failed"
+[ "$other" -eq 0 ]
