@@ -1,0 +1,45 @@
+# Reference model library, renderer, tools and model unit tests
+
+MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= build
+MODEL_BUILD ?= $(BUILD)/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+MODEL_INCLUDE := $(MODEL_DIR)
+MODEL_HEADERS := $(wildcard $(MODEL_DIR)/*.h)
+MODEL_LIB := $(MODEL_BUILD)/libtmk_model.a
+MODEL_LIB_OBJECTS := $(addprefix $(MODEL_BUILD)/,tmk_model.o tmk_model_double.o tmk_accuracy.o tmk_scene.o)
+
+# Unit tests of the model, run by make test
+MODEL_TESTS += model-test
+# The accuracy target measured on the model itself
+MODEL_TARGET_TESTS += model-accuracy
+
+.PHONY: model-lib model-tools model-test model-accuracy
+
+$(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
+
+$(MODEL_LIB): $(MODEL_LIB_OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(MODEL_BUILD)/tmk_model_test: $(MODEL_BUILD)/tmk_model_test.o $(MODEL_LIB)
+	$(MODEL_CXX) -o $@ $^
+
+$(MODEL_BUILD)/tmk_render: $(MODEL_BUILD)/tmk_render_main.o $(MODEL_LIB)
+	$(MODEL_CXX) -o $@ $^
+
+$(MODEL_BUILD)/tmk_accuracy: $(MODEL_BUILD)/tmk_accuracy_main.o $(MODEL_LIB)
+	$(MODEL_CXX) -o $@ $^
+
+model-lib: $(MODEL_LIB)
+
+model-tools: $(MODEL_BUILD)/tmk_render $(MODEL_BUILD)/tmk_accuracy
+
+model-test: $(MODEL_BUILD)/tmk_model_test
+	$(MODEL_BUILD)/tmk_model_test
+
+model-accuracy: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy

@@ -1,0 +1,1027 @@
+// Unit tests of the reference model and the renderer, values worked out by hand
+#include <algorithm>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <limits>
+#include <string>
+#include <vector>
+
+#include "tmk_model.h"
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+std::string current;
+
+void expect(bool condition, const char* text, int line) {
+  if (condition) {
+    ++passed;
+    return;
+  }
+  ++failed;
+  std::printf("FAIL %s line %d: %s\n", current.c_str(), line, text);
+}
+
+#define CHECK(condition) expect((condition), #condition, __LINE__)
+#define CHECK_EQ(actual, wanted)                                                                   \
+  do {                                                                                             \
+    long long actual_value = static_cast<long long>(actual);                                       \
+    long long wanted_value = static_cast<long long>(wanted);                                       \
+    if (actual_value != wanted_value) {                                                            \
+      std::printf("  %s = %lld, expected %lld\n", #actual, actual_value, wanted_value);            \
+    }                                                                                              \
+    expect(actual_value == wanted_value, #actual " == " #wanted, __LINE__);                        \
+  } while (0)
+
+constexpr int32_t kMin32 = std::numeric_limits<int32_t>::min();
+constexpr int32_t kMax32 = std::numeric_limits<int32_t>::max();
+
+// Identity meshes, grey chroma and the given luma
+tmk::SourceFrame make_source(int width, int height, const std::vector<uint8_t>& left, const std::vector<uint8_t>& right) {
+  tmk::SourceFrame source;
+  source.width = width;
+  source.height = height;
+  source.left_y = left;
+  source.right_y = right;
+  source.left_uv.assign(static_cast<size_t>(width) * height / 2, 128);
+  for (int m = 0; m <= height / 16; ++m) {
+    for (int n = 0; n <= width / 16; ++n) {
+      source.left_mesh.push_back(1024 * n);
+      source.left_mesh.push_back(1024 * m);
+    }
+  }
+  source.right_mesh = source.left_mesh;
+  return source;
+}
+
+tmk::SourceFrame grey_source(int width, int height, uint8_t value) {
+  std::vector<uint8_t> plane(static_cast<size_t>(width) * height, value);
+  return make_source(width, height, plane, plane);
+}
+
+class CountingMemory : public tmk::Memory {
+ public:
+  uint8_t read_byte(uint32_t) const override {
+    ++reads;
+    return 0;
+  }
+  void write_byte(uint32_t, uint8_t) override { ++writes; }
+  mutable size_t reads = 0;
+  size_t writes = 0;
+};
+
+// Configuration
+void test_config_reset() {
+  tmk::Config config;
+  uint32_t value = 0;
+  const uint32_t tables[4] = {0x55566667, 0x34444455, 0x22223333, 0x00111112};
+  for (uint32_t k = 0; k < 4; ++k) {
+    CHECK(config.read_register(tmk::reg::kWeightTable0 + 4 * k, value));
+    CHECK_EQ(value, tables[k]);
+  }
+  const std::pair<uint32_t, uint32_t> resets[] = {
+      {tmk::reg::kFrameWidth, 1280}, {tmk::reg::kFrameHeight, 800},  {tmk::reg::kNdisp, 128},
+      {tmk::reg::kOutside, 1},       {tmk::reg::kSrcLyStride, 1280}, {tmk::reg::kMeshLStride, 704},
+      {tmk::reg::kMeshRStride, 704}, {tmk::reg::kOutDispStride, 2560}, {tmk::reg::kOutConfStride, 1280},
+      {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 0},
+      {tmk::reg::kLrCtrl, 0x101},    {tmk::reg::kPostCtrl, 0x3},     {tmk::reg::kConfCtrl, 0},
+      {tmk::reg::kCensusPoint0, 0xD0E}, {tmk::reg::kCensusPoint0 + 12, 0x003},
+      {tmk::reg::kCensusPoint0 + 20, 0x302}, {tmk::reg::kCensusPoint0 + 24, 0},
+  };
+  for (const auto& entry : resets) {
+    CHECK(config.read_register(entry.first, value));
+    CHECK_EQ(value, entry.second);
+  }
+  CHECK_EQ(tmk::check_config(config), 0);
+
+  // Field masks and sign extension
+  CHECK(config.write_register(tmk::reg::kCensusPoint0 + 28, 0xFFFFFF0D));
+  CHECK_EQ(config.census_dx[7], -3);
+  CHECK_EQ(config.census_dy[7], -1);
+  CHECK(config.read_register(tmk::reg::kCensusPoint0 + 28, value));
+  CHECK_EQ(value, 0xF0D);
+  CHECK(config.write_register(tmk::reg::kFrameWidth, 0xFFFFFFFF));
+  CHECK_EQ(config.width, 0x7FF);
+  CHECK(config.write_register(tmk::reg::kLrCtrl, 0xFFFFFFFF));
+  CHECK(config.read_register(tmk::reg::kLrCtrl, value));
+  CHECK_EQ(value, 0x7F01);
+  CHECK(config.write_register(tmk::reg::kWeightTable0 + 12, 0xFFFFFFFF));
+  CHECK(config.read_register(tmk::reg::kWeightTable0 + 12, value));
+  CHECK_EQ(value, 0x00777777);
+  CHECK(!config.write_register(0x090, 1));
+  CHECK(!config.write_register(0x160, 1));
+  CHECK(!config.read_register(0x0FC, value));
+}
+
+void test_config_checks() {
+  struct Case {
+    const char* name;
+    std::function<void(tmk::Config&)> change;
+    uint32_t errors;
+  };
+  const Case cases[] = {
+      {"width 0", [](tmk::Config& c) { c.width = 0; }, tmk::cfg_err::kWidth},
+      {"width 1296", [](tmk::Config& c) { c.width = 1296; }, tmk::cfg_err::kWidth | tmk::cfg_err::kSrcLy |
+                                                                tmk::cfg_err::kSrcLuv | tmk::cfg_err::kSrcRy |
+                                                                tmk::cfg_err::kOutDisp | tmk::cfg_err::kOutConf},
+      {"width 1272", [](tmk::Config& c) { c.width = 1272; }, tmk::cfg_err::kWidth},
+      {"height 0", [](tmk::Config& c) { c.height = 0; }, tmk::cfg_err::kHeight},
+      {"height 816", [](tmk::Config& c) { c.height = 816; }, tmk::cfg_err::kHeight},
+      {"height 792", [](tmk::Config& c) { c.height = 792; }, tmk::cfg_err::kHeight},
+      {"height 784", [](tmk::Config& c) { c.height = 784; }, 0},
+      {"ndisp 0", [](tmk::Config& c) { c.ndisp = 0; }, tmk::cfg_err::kNdisp},
+      {"ndisp 24", [](tmk::Config& c) { c.ndisp = 24; }, tmk::cfg_err::kNdisp},
+      {"ndisp 144", [](tmk::Config& c) { c.ndisp = 144; }, tmk::cfg_err::kNdisp},
+      {"ndisp 16", [](tmk::Config& c) { c.ndisp = 16; }, 0},
+      {"luma base", [](tmk::Config& c) { c.src_ly_base = 0x1020; }, tmk::cfg_err::kSrcLy},
+      {"luma stride short", [](tmk::Config& c) { c.src_ly_stride = 1216; }, tmk::cfg_err::kSrcLy},
+      {"chroma stride odd", [](tmk::Config& c) { c.src_luv_stride = 1281; }, tmk::cfg_err::kSrcLuv},
+      {"right base", [](tmk::Config& c) { c.src_ry_base = 4; }, tmk::cfg_err::kSrcRy},
+      {"left mesh stride 640", [](tmk::Config& c) { c.mesh_l_stride = 640; }, tmk::cfg_err::kMeshL},
+      {"right mesh base", [](tmk::Config& c) { c.mesh_r_base = 0x7FFFFFF8; }, tmk::cfg_err::kMeshR},
+      {"disparity stride 2496", [](tmk::Config& c) { c.out_disp_stride = 2496; }, tmk::cfg_err::kOutDisp},
+      {"confidence base", [](tmk::Config& c) { c.out_conf_base = 0x40000010; }, tmk::cfg_err::kOutConf},
+      {"census 0", [](tmk::Config& c) { c.census_count = 0; }, tmk::cfg_err::kCensusCount},
+      {"census 25", [](tmk::Config& c) { c.census_count = 25; }, tmk::cfg_err::kCensusCount},
+      {"census 24", [](tmk::Config& c) { c.census_count = 24; }, 0},
+      {"point dx -4", [](tmk::Config& c) { c.census_dx[5] = -4; }, tmk::cfg_err::kCensusPoint},
+      {"point dy 4", [](tmk::Config& c) { c.census_dy[0] = 4; }, tmk::cfg_err::kCensusPoint},
+      {"unused point", [](tmk::Config& c) { c.census_dx[6] = -8; }, 0},
+      {"point 23 with 31 points", [](tmk::Config& c) { c.census_count = 31; c.census_dy[23] = 7; },
+       tmk::cfg_err::kCensusCount | tmk::cfg_err::kCensusPoint},
+      {"small frame", [](tmk::Config& c) { c = tmk::Config::for_frame(16, 16, 16); }, 0},
+      {"small mesh stride", [](tmk::Config& c) { c = tmk::Config::for_frame(16, 16, 16); c.mesh_l_stride = 0; },
+       tmk::cfg_err::kMeshL},
+  };
+  for (const Case& entry : cases) {
+    tmk::Config config;
+    entry.change(config);
+    uint32_t errors = tmk::check_config(config);
+    if (errors != entry.errors) std::printf("  case %s: 0x%x, expected 0x%x\n", entry.name, errors, entry.errors);
+    CHECK_EQ(errors, entry.errors);
+  }
+  tmk::Config for_frame = tmk::Config::for_frame(320, 240, 64);
+  CHECK_EQ(for_frame.mesh_l_stride, 192);
+  CHECK_EQ(for_frame.out_disp_stride, 640);
+  CHECK_EQ(tmk::check_config(for_frame), 0);
+}
+
+void test_config_rejected_frame() {
+  tmk::Config config;
+  config.ndisp = 8;
+  CountingMemory memory;
+  tmk::FrameResult result = tmk::run_frame(config, memory);
+  CHECK(!result.ran);
+  CHECK_EQ(result.cause, tmk::cause::kConfig);
+  CHECK_EQ(result.config_errors, tmk::cfg_err::kNdisp);
+  CHECK_EQ(memory.reads, 0);
+  tmk::store_outputs(config, result, memory);
+  CHECK_EQ(memory.writes, 0);
+}
+
+// Rectification
+void test_mesh_position() {
+  CHECK_EQ(tmk::mesh_position(0, 100, 0, 0, 8, 0), 50);
+  CHECK_EQ(tmk::mesh_position(0, -100, 0, 0, 8, 0), -50);
+  CHECK_EQ(tmk::mesh_position(1, 0, 0, 0, 8, 8), 0);
+  CHECK_EQ(tmk::mesh_position(2, 0, 0, 0, 8, 8), 1);
+  CHECK_EQ(tmk::mesh_position(-2, 0, 0, 0, 8, 8), 0);
+  CHECK_EQ(tmk::mesh_position(-3, 0, 0, 0, 8, 8), -1);
+  CHECK_EQ(tmk::mesh_position(1024, 2048, 1024, 2048, 5, 9), 1024 + 5 * 64);
+  CHECK_EQ(tmk::mesh_position(kMin32, kMax32, 0, 0, 8, 0), 0);
+  CHECK_EQ(tmk::mesh_position(kMax32, kMax32, kMax32, kMax32, 15, 15), kMax32);
+  CHECK_EQ(tmk::mesh_position(kMin32, kMin32, kMin32, kMin32, 7, 3), kMin32);
+  CHECK_EQ(tmk::mesh_position(kMax32, 0, 0, 0, 0, 0), kMax32);
+  // 193 * -2^31 + 63 * (2^31 - 1) + 128, floored over 256
+  CHECK_EQ(tmk::mesh_position(kMin32, kMin32, kMax32, kMin32, 9, 9), -130 * (int64_t{1} << 23));
+}
+
+void test_bilinear() {
+  // 4 x 2 plane
+  const uint8_t plane[8] = {0, 64, 1, 200, 10, 20, 30, 40};
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 32, 0), 32);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 64 + 32, 0), 33);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 64 + 31, 0), 33);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 128 + 32, 0), 101);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 0, 32), 5);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 32, 32), 24);
+  // (1*64*64*... ) a lone 1 at a quarter weight rounds down, at a half up
+  const uint8_t ones[4] = {0, 1, 0, 0};
+  CHECK_EQ(tmk::bilinear_sample(ones, 2, 1, 2, 2, 32, 0), 1);
+  CHECK_EQ(tmk::bilinear_sample(ones, 2, 1, 2, 2, 31, 0), 0);
+  CHECK_EQ(tmk::bilinear_sample(ones, 2, 1, 2, 2, 32, 32), 0);
+  // Clamped taps
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, -1000000, -50), 0);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, kMax32, kMax32), 40);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, kMin32, 10000), 10);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, 3 * 64 + 40, 0), 200);
+  CHECK_EQ(tmk::bilinear_sample(plane, 4, 1, 4, 2, -20, 0), 0);
+  // Interleaved chroma, V one byte on
+  const uint8_t chroma[4] = {10, 100, 21, 50};
+  CHECK_EQ(tmk::bilinear_sample(chroma, 4, 2, 2, 1, 32, 0), 16);
+  CHECK_EQ(tmk::bilinear_sample(chroma + 1, 4, 2, 2, 1, 32, 0), 75);
+}
+
+void test_rectify_frame() {
+  const int width = 32;
+  const int height = 16;
+  std::vector<uint8_t> luma(static_cast<size_t>(width) * height);
+  for (size_t i = 0; i < luma.size(); ++i) luma[i] = static_cast<uint8_t>((i * 37) & 0xFF);
+  tmk::SourceFrame source = make_source(width, height, luma, luma);
+  for (int j = 0; j < height / 2; ++j) {
+    for (int i = 0; i < width / 2; ++i) {
+      source.left_uv[static_cast<size_t>(j) * width + 2 * i] = static_cast<uint8_t>(10 + 11 * i + j);
+      source.left_uv[static_cast<size_t>(j) * width + 2 * i + 1] = static_cast<uint8_t>(200 - 3 * i - 2 * j);
+    }
+  }
+  // The last node column points 40 pixels right, so pixels past x = 16 drift outside
+  tmk::Config config = tmk::Config::for_frame(width, height, 16);
+  for (int m = 0; m <= 1; ++m) source.left_mesh[2 * (m * 3 + 2)] += 64 * 40;
+  tmk::FrameResult result = tmk::run_source(config, source);
+  CHECK(result.ran);
+
+  auto u_at = [&](int i, int j) { return int{source.left_uv[static_cast<size_t>(j) * width + 2 * i]}; };
+  auto v_at = [&](int i, int j) { return int{source.left_uv[static_cast<size_t>(j) * width + 2 * i + 1]}; };
+  bool luma_same = true;
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < 16; ++x) luma_same = luma_same && result.left_luma[result.index(x, y)] == luma[y * width + x];
+  }
+  CHECK(luma_same);
+  CHECK_EQ(result.left_u[result.index(2, 2)], u_at(1, 1));
+  CHECK_EQ(result.left_u[result.index(1, 0)], (u_at(0, 0) + u_at(1, 0) + 1) >> 1);
+  CHECK_EQ(result.left_v[result.index(1, 1)], (v_at(0, 0) + v_at(1, 0) + v_at(0, 1) + v_at(1, 1) + 2) >> 2);
+  CHECK_EQ(result.left_u[result.index(7, 15)], (u_at(3, 7) + u_at(4, 7) + 1) >> 1);
+
+  // px = 64 x + 160 (x - 16) past x = 16, so x = 21 is the first outside pixel
+  CHECK_EQ(result.left_px[result.index(24, 3)], 64 * 24 + 1280);
+  CHECK_EQ(result.left_px[result.index(31, 3)], 64 * 31 + 15 * 2560 / 16);
+  CHECK_EQ(result.left_outside[result.index(20, 3)], 0);
+  CHECK_EQ(result.left_outside[result.index(21, 3)], 1);
+  CHECK_EQ(result.left_invalid[result.index(20, 3)], 0);
+  CHECK_EQ(result.left_invalid[result.index(21, 3)], 1);
+  CHECK_EQ(result.left_luma[result.index(31, 3)], luma[3 * width + 31]);
+  CHECK_EQ(result.pre_median[result.index(28, 5)], tmk::kInvalidDisparity);
+  CHECK_EQ(result.disparity[result.index(28, 5)], tmk::kInvalidDisparity);
+  CHECK_EQ(result.output_confidence[result.index(28, 5)], 0);
+
+  // Replicate policy keeps the value and drops the flag
+  config.outside_policy = 0;
+  tmk::FrameResult replicate = tmk::run_source(config, source);
+  CHECK_EQ(replicate.left_outside[replicate.index(25, 3)], 1);
+  CHECK_EQ(replicate.left_invalid[replicate.index(25, 3)], 0);
+  CHECK_EQ(replicate.left_luma[replicate.index(25, 3)], result.left_luma[result.index(25, 3)]);
+
+  // A right mesh far above the source makes every output invalid
+  config.outside_policy = 1;
+  for (size_t k = 1; k < source.right_mesh.size(); k += 2) source.right_mesh[k] -= 64 * 5000;
+  tmk::FrameResult above = tmk::run_source(config, source);
+  CHECK_EQ(above.invalid_count, static_cast<uint32_t>(width * height));
+  CHECK_EQ(above.right_luma[above.index(5, 5)], luma[5]);
+}
+
+void test_chroma_odd_position() {
+  // px = 64 x + 33 is odd, so the chroma position 32 x + 16 keeps a quarter fraction
+  tmk::SourceFrame source = grey_source(16, 16, 50);
+  for (size_t k = 0; k < source.left_mesh.size(); k += 2) source.left_mesh[k] += 33;
+  source.left_uv[0] = 0;
+  source.left_uv[1] = 255;
+  source.left_uv[2] = 255;
+  source.left_uv[3] = 0;
+  tmk::Config config = tmk::Config::for_frame(16, 16, 16);
+  tmk::FrameResult result = tmk::run_source(config, source);
+  CHECK_EQ(result.left_px[0], 33);
+  CHECK_EQ(result.left_u[0], 64);
+  CHECK_EQ(result.left_v[0], 191);
+  CHECK_EQ(result.left_luma[0], 50);
+}
+
+void test_extreme_mesh() {
+  tmk::SourceFrame source = grey_source(16, 16, 90);
+  const int32_t nodes[8] = {kMin32, kMax32, kMax32, kMin32, kMax32, kMax32, kMin32, kMin32};
+  source.left_mesh.assign(nodes, nodes + 8);
+  source.right_mesh.assign(nodes, nodes + 8);
+  tmk::Config config = tmk::Config::for_frame(16, 16, 16);
+  tmk::FrameResult result = tmk::run_source(config, source);
+  CHECK(result.ran);
+  CHECK_EQ(result.left_px[0], kMin32);
+  CHECK_EQ(result.left_py[0], kMax32);
+  CHECK_EQ(result.left_px[result.index(8, 8)], 0);
+  CHECK_EQ(result.left_py[result.index(8, 8)], 0);
+  CHECK_EQ(result.left_outside[result.index(8, 8)], 0);
+  CHECK_EQ(result.left_outside[0], 1);
+  CHECK_EQ(result.left_luma[result.index(3, 12)], 90);
+}
+
+// Census and costs
+void test_census() {
+  std::vector<uint8_t> ramp(256);
+  for (int i = 0; i < 256; ++i) ramp[i] = static_cast<uint8_t>(i);
+  tmk::Config config = tmk::Config::for_frame(16, 16, 16);
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 5, 5), 7);
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 0, 0), 0);
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 15, 15), 23);
+
+  config.census_count = 3;
+  const int dx[3] = {1, 0, -1};
+  const int dy[3] = {0, 1, -1};
+  for (int k = 0; k < 3; ++k) {
+    config.census_dx[k] = dx[k];
+    config.census_dy[k] = dy[k];
+  }
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 5, 5), 4);
+
+  for (int k = 0; k < 24; ++k) {
+    config.census_dx[k] = -1;
+    config.census_dy[k] = -1;
+  }
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 5, 5), 7);
+  config.census_count = 24;
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 5, 5), 0xFFFFFF);
+  CHECK_EQ(tmk::census_code(config, ramp.data(), 16, 16, 0, 0), 0);
+}
+
+void test_grey_frame() {
+  tmk::Config config = tmk::Config::for_frame(16, 16, 16);
+  tmk::FrameResult result = tmk::run_source(config, grey_source(16, 16, 128), {{3, 0}, {0, 7}});
+  CHECK(result.ran);
+  const tmk::Probe& probe = result.probes[0];
+  CHECK_EQ(probe.cost[3], 0);
+  CHECK_EQ(probe.cost[4], 6);
+  CHECK_EQ(probe.cost[15], 6);
+  CHECK_EQ(probe.vertical[3], 0);
+  CHECK_EQ(probe.vertical[4], 6144);
+  CHECK_EQ(probe.horizontal[0], 0);
+  CHECK_EQ(probe.horizontal[5], 1966080);
+  CHECK_EQ(probe.horizontal[15], 64 * 6144 * 15);
+  CHECK_EQ(result.probes[1].horizontal[1], 64 * 6144);
+  CHECK_EQ(result.column_weight[result.index(3, 0)], 1024);
+  CHECK_EQ(result.total_weight[result.index(3, 0)], 1 << 20);
+  CHECK_EQ(probe.normalized[5], 960);
+
+  bool all_zero = true;
+  bool conf_ok = true;
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < 16; ++x) {
+      size_t i = result.index(x, y);
+      all_zero = all_zero && result.winner[i] == 0 && result.disparity[i] == 0 && result.right_disparity[i] == 0;
+      conf_ok = conf_ok && result.output_confidence[i] == (x >= 2 ? 255 : 0);
+    }
+  }
+  CHECK(all_zero);
+  CHECK(conf_ok);
+  CHECK_EQ(result.invalid_count, 0);
+}
+
+void test_bounds_reached() {
+  tmk::Config config = tmk::Config::for_frame(32, 32, 32);
+  config.census_count = 24;
+  for (int k = 0; k < 24; ++k) {
+    config.census_dx[k] = k % 7 - 3;
+    config.census_dy[k] = k / 7 - 3;
+  }
+  tmk::FrameResult result = tmk::run_source(config, grey_source(32, 32, 77), {{15, 15}});
+  CHECK_EQ(result.largest_vertical, tmk::kVerticalBound);
+  CHECK_EQ(result.largest_horizontal, tmk::kHorizontalBound);
+  CHECK_EQ(result.probes[0].horizontal[31], tmk::kHorizontalBound);
+  CHECK_EQ(result.column_weight[result.index(15, 15)], tmk::kColumnWeightBound);
+  CHECK_EQ(result.total_weight[result.index(15, 15)], tmk::kTotalWeightBound);
+  CHECK_EQ(result.probes[0].normalized[31], 12252);
+}
+
+// Weights
+void test_weights() {
+  tmk::Config config;
+  const std::pair<int, uint32_t> shift1[] = {{0, 64}, {1, 64},  {2, 32}, {9, 32},  {10, 16}, {19, 16},
+                                             {20, 8}, {39, 4},  {49, 2}, {50, 1},  {59, 1},  {60, 0},
+                                             {765, 0}};
+  for (const auto& entry : shift1) CHECK_EQ(tmk::weight_value(config, entry.first), entry.second);
+  config.weight_shift = 0;
+  CHECK_EQ(tmk::weight_value(config, 29), 1);
+  CHECK_EQ(tmk::weight_value(config, 30), 0);
+  config.weight_shift = 7;
+  CHECK_EQ(tmk::weight_value(config, 765), 16);
+  config.weight_table[5] = 0;
+  config.weight_shift = 0;
+  CHECK_EQ(tmk::weight_value(config, 5), 0);
+
+  // Unquantized weights of the double model
+  tmk::Config real;
+  CHECK(std::fabs(tmk::exponential_weight(real, 0) - 64.0) < 1e-12);
+  CHECK(std::fabs(tmk::exponential_weight(real, 10) - 32.0) < 1e-12);
+  CHECK(std::fabs(tmk::exponential_weight(real, 1) - 64.0 * std::pow(2.0, -0.1)) < 1e-12);
+  real.weight_shift = 0;
+  CHECK(std::fabs(tmk::exponential_weight(real, 20) - 4.0) < 1e-12);
+  CHECK(tmk::exponential_weight(real, 765) > 0.0);
+
+  // One row of another luma, seen through vertical sums
+  tmk::Config frame = tmk::Config::for_frame(16, 16, 16);
+  frame.census_count = 1;
+  frame.census_dx[0] = 0;
+  frame.census_dy[0] = 0;
+  const std::pair<int, uint32_t> rows[] = {{110, 64 * 15 + 16}, {160, 64 * 15}, {158, 64 * 15 + 1}};
+  for (const auto& entry : rows) {
+    tmk::SourceFrame source = grey_source(16, 16, 100);
+    for (int x = 0; x < 16; ++x) source.left_y[5 * 16 + x] = static_cast<uint8_t>(entry.first);
+    tmk::FrameResult result = tmk::run_source(frame, source, {{10, 0}});
+    CHECK_EQ(result.probes[0].vertical[12], entry.second);
+    CHECK_EQ(result.probes[0].vertical[10], 0);
+  }
+
+  // A chroma column seen through horizontal sums
+  tmk::SourceFrame source = grey_source(16, 16, 100);
+  for (int j = 0; j < 8; ++j) source.left_uv[static_cast<size_t>(j) * 16 + 14] = 140;
+  tmk::FrameResult result = tmk::run_source(frame, source, {{0, 0}});
+  CHECK_EQ(result.left_u[result.index(13, 0)], 134);
+  CHECK_EQ(result.left_u[result.index(15, 0)], 140);
+  CHECK_EQ(result.probes[0].horizontal[15], 1024 * (13 * 64 + 32 + 16));
+}
+
+// Selection
+void test_selection() {
+  tmk::Config config;
+  {
+    const uint64_t h[] = {5, 5, 6, 9};
+    tmk::Selection s = tmk::select_disparity(config, h, 3);
+    CHECK_EQ(s.winner, 0);
+    CHECK_EQ(s.second, 6);
+    CHECK(s.has_second);
+    CHECK(!s.refined);
+    CHECK_EQ(s.disparity, 0);
+    CHECK_EQ(s.confidence, 42);
+  }
+  {
+    const uint64_t h[] = {10, 4, 2, 8};
+    tmk::Selection s = tmk::select_disparity(config, h, 3);
+    CHECK_EQ(s.winner, 2);
+    CHECK(s.refined);
+    CHECK_EQ(s.disparity, 28);
+    CHECK_EQ(s.second, 10);
+    CHECK_EQ(s.confidence, 204);
+    tmk::Config flat = config;
+    flat.refine_enable = false;
+    CHECK_EQ(tmk::select_disparity(flat, h, 3).disparity, 32);
+  }
+  {
+    const uint64_t top[] = {9, 7, 5};
+    tmk::Selection s = tmk::select_disparity(config, top, 2);
+    CHECK_EQ(s.winner, 2);
+    CHECK(!s.refined);
+    CHECK_EQ(s.disparity, 32);
+  }
+  {
+    const uint64_t up[] = {17, 0, 15, 100};
+    const uint64_t down[] = {15, 0, 17, 100};
+    const uint64_t below_half[] = {26, 0, 23, 100};
+    const uint64_t full[] = {100, 0, 0, 100};
+    CHECK_EQ(tmk::select_disparity(config, up, 3).disparity, 17);
+    CHECK_EQ(tmk::select_disparity(config, down, 3).disparity, 15);
+    CHECK_EQ(tmk::select_disparity(config, below_half, 3).disparity, 16);
+    CHECK_EQ(tmk::select_disparity(config, full, 3).disparity, 16 + 8);
+  }
+  {
+    const uint64_t h[] = {100, 200, 110, 300};
+    tmk::Config unique = config;
+    CHECK(!tmk::select_disparity(unique, h, 3).unique_fail);
+    unique.uniqueness = 25;
+    CHECK(tmk::select_disparity(unique, h, 3).unique_fail);
+    unique.uniqueness = 23;
+    CHECK(!tmk::select_disparity(unique, h, 3).unique_fail);
+    CHECK_EQ(tmk::select_disparity(config, h, 3).confidence, 23);
+    tmk::Config gain = config;
+    gain.conf_gain = 2;
+    CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 92);
+    gain.conf_gain = 4;
+    CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 255);
+  }
+  {
+    const uint64_t two[] = {5, 3};
+    tmk::Config strict = config;
+    strict.uniqueness = 255;
+    tmk::Selection s = tmk::select_disparity(strict, two, 1);
+    CHECK_EQ(s.winner, 1);
+    CHECK(!s.has_second);
+    CHECK(!s.unique_fail);
+    CHECK_EQ(s.confidence, 0);
+    CHECK_EQ(s.disparity, 16);
+  }
+  {
+    const uint64_t zeros[] = {0, 0, 0};
+    tmk::Selection s = tmk::select_disparity(config, zeros, 2);
+    CHECK_EQ(s.winner, 0);
+    CHECK(s.has_second);
+    CHECK_EQ(s.confidence, 0);
+    const uint64_t best_zero[] = {0, 4, 9};
+    CHECK_EQ(tmk::select_disparity(config, best_zero, 2).confidence, 255);
+    const uint64_t masked[] = {5, 5, 5, 1};
+    CHECK_EQ(tmk::select_disparity(config, masked, 2).winner, 0);
+  }
+}
+
+void test_right_view() {
+  CHECK_EQ(tmk::normalize_cost(5, 1), 2560);
+  CHECK_EQ(tmk::normalize_cost(7, 3), 1193);
+  CHECK_EQ(tmk::normalize_cost(1000, 1000), 511);
+  CHECK_EQ(tmk::normalize_cost(1023, 1023), 511);
+  CHECK_EQ(tmk::normalize_cost(tmk::kHorizontalBound, tmk::kTotalWeightBound), 12252);
+  CHECK_EQ(tmk::normalize_cost(0, 0), 0);
+  CHECK_EQ(tmk::normalize_cost(24 * 1024, 1024), 24 * 512);
+
+  // costs[x * 3 + d], 4 columns, 3 levels
+  const uint64_t costs[12] = {5, 99, 99, 9, 5, 99, 7, 3, 4, 99, 7, 3};
+  uint16_t right[4] = {9, 9, 9, 9};
+  tmk::right_view(costs, 4, 3, right);
+  CHECK_EQ(right[0], 2);
+  CHECK_EQ(right[1], 1);
+  CHECK_EQ(right[2], 0);
+  CHECK_EQ(right[3], 0);
+}
+
+void test_median() {
+  const uint16_t x = tmk::kInvalidDisparity;
+  std::vector<uint16_t> plane = {1, 2, 3, 4, 5, 6, 7, 8, 9};
+  std::vector<uint16_t> out;
+  tmk::median_filter(plane, 3, 3, out);
+  CHECK_EQ(out[4], 5);
+  CHECK_EQ(out[0], 2);
+  CHECK_EQ(out[2], 3);
+  CHECK_EQ(out[1], 3);
+
+  plane = {40, x, 30, 20, 10, x, 50, 60, x};
+  tmk::median_filter(plane, 3, 3, out);
+  CHECK_EQ(out[0], 20);
+  CHECK_EQ(out[1], x);
+  CHECK_EQ(out[4], 30);
+  CHECK_EQ(out[8], x);
+  CHECK_EQ(out[6], 20);
+
+  plane = {7, x, x, x};
+  tmk::median_filter(plane, 2, 2, out);
+  CHECK_EQ(out[0], 7);
+  CHECK_EQ(out[3], x);
+}
+
+// End to end on a shifted texture
+tmk::SourceFrame shifted_source(int width, int height, int shift) {
+  tmk::Random random(99);
+  std::vector<uint8_t> left(static_cast<size_t>(width) * height);
+  std::vector<uint8_t> right(left.size());
+  for (uint8_t& value : left) value = static_cast<uint8_t>(random.next() & 0xFF);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      right[static_cast<size_t>(y) * width + x] =
+          x + shift < width ? left[static_cast<size_t>(y) * width + x + shift] : static_cast<uint8_t>(random.next());
+    }
+  }
+  return make_source(width, height, left, right);
+}
+
+void test_shifted_texture() {
+  tmk::Config config = tmk::Config::for_frame(64, 32, 16);
+  tmk::SourceFrame source = shifted_source(64, 32, 4);
+  tmk::FrameResult result = tmk::run_source(config, source);
+  bool winners = true;
+  bool refined = true;
+  bool valid = true;
+  for (int y = 0; y < 32; ++y) {
+    for (int x = 22; x <= 45; ++x) {
+      size_t i = result.index(x, y);
+      winners = winners && result.winner[i] == 4 && result.best_cost[i] == 0;
+      refined = refined && result.refined[i] && std::abs(int{result.refined_disparity[i]} - 64) <= 8;
+      valid = valid && result.pre_median[i] != tmk::kInvalidDisparity && result.right_disparity[i - 4] == 4;
+    }
+  }
+  CHECK(winners);
+  CHECK(refined);
+  CHECK(valid);
+
+  tmk::RefinementReport report = tmk::check_refinement(result, nullptr);
+  CHECK(report.refined_pixels > 0);
+  CHECK_EQ(report.violations, 0);
+  CHECK(report.largest_error <= 1.0 / 32.0 + 1e-12);
+  std::vector<uint16_t> planted = result.refined_disparity;
+  size_t victim = result.index(30, 10);
+  planted[victim] = static_cast<uint16_t>(planted[victim] + 2);
+  tmk::RefinementReport caught = tmk::check_refinement(result, planted.data());
+  CHECK_EQ(caught.violations, 1);
+  CHECK_EQ(caught.first_x, 30);
+  CHECK_EQ(caught.first_y, 10);
+
+  tmk::DoubleResult real = tmk::run_double(config, result);
+  bool real_ok = true;
+  for (int y = 0; y < 32; ++y) {
+    for (int x = 22; x <= 45; ++x) {
+      size_t i = result.index(x, y);
+      real_ok = real_ok && real.winner[i] == 4 && real.valid[i] && std::fabs(real.pre_median[i] - 4.0) <= 0.5;
+    }
+  }
+  CHECK(real_ok);
+
+  // Right pixels from x = 30 on are outside; validity follows the matched right pixel
+  tmk::SourceFrame cut = source;
+  for (int m = 0; m <= 2; ++m) cut.right_mesh[2 * (m * 5 + 2)] = 1024 * 2 + 64 * 40;
+  for (int m = 0; m <= 2; ++m) {
+    for (int n = 3; n <= 4; ++n) cut.right_mesh[2 * (m * 5 + n)] = 1024 * n + 64 * 300;
+  }
+  tmk::Config loose = config;
+  loose.lr_enable = false;
+  tmk::FrameResult cut_result = tmk::run_source(loose, cut);
+  CHECK_EQ(cut_result.right_outside[cut_result.index(29, 0)], 0);
+  CHECK_EQ(cut_result.right_outside[cut_result.index(30, 0)], 1);
+  size_t matched_inside = 0;
+  bool rule = true;
+  for (int y = 0; y < 32; ++y) {
+    for (int x = 0; x < 64; ++x) {
+      size_t i = cut_result.index(x, y);
+      size_t matched = cut_result.index(x - cut_result.winner[i], y);
+      bool right_outside = cut_result.right_outside[matched] != 0;
+      rule = rule && (cut_result.pre_median[i] == tmk::kInvalidDisparity) == right_outside;
+      if (cut_result.right_outside[i] && !right_outside) ++matched_inside;
+    }
+  }
+  CHECK(rule);
+  CHECK(matched_inside > 0);
+
+  // The left-right check off and the median off leave the refined plane as the output
+  config.lr_enable = false;
+  config.median_enable = false;
+  tmk::FrameResult raw = tmk::run_source(config, source);
+  CHECK(raw.disparity == raw.refined_disparity);
+  CHECK_EQ(raw.invalid_count, 0);
+}
+
+
+// A direct per-pixel reading of the algorithm on random small frames, checked
+// against the row-streaming model
+struct NaiveFrame {
+  std::vector<uint32_t> left_code;
+  std::vector<uint32_t> right_code;
+  std::vector<int> winner;
+  std::vector<uint64_t> best;
+  std::vector<int> right;
+  std::vector<uint16_t> pre_median;
+};
+
+NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
+  const int width = r.width;
+  const int height = r.height;
+  const int levels = r.ndisp;
+  const int points = static_cast<int>(config.census_count);
+  NaiveFrame out;
+  auto luma_at = [&](const std::vector<uint8_t>& plane, int x, int y) {
+    x = std::min(std::max(x, 0), width - 1);
+    y = std::min(std::max(y, 0), height - 1);
+    return plane[static_cast<size_t>(y) * width + x];
+  };
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      uint32_t left = 0;
+      uint32_t right = 0;
+      for (int k = 0; k < points; ++k) {
+        if (luma_at(r.left_luma, x + config.census_dx[k], y + config.census_dy[k]) < luma_at(r.left_luma, x, y)) {
+          left |= 1u << k;
+        }
+        if (luma_at(r.right_luma, x + config.census_dx[k], y + config.census_dy[k]) < luma_at(r.right_luma, x, y)) {
+          right |= 1u << k;
+        }
+      }
+      out.left_code.push_back(left);
+      out.right_code.push_back(right);
+    }
+  }
+  auto idx = [&](int x, int y) { return static_cast<size_t>(y) * width + x; };
+  auto weight = [&](size_t p, size_t q) {
+    int distance = std::abs(r.left_luma[p] - r.left_luma[q]) + std::abs(r.left_u[p] - r.left_u[q]) +
+                   std::abs(r.left_v[p] - r.left_v[q]);
+    distance >>= config.weight_shift;
+    if (distance >= 30) return uint64_t{0};
+    int code = config.weight_table[distance];
+    return code ? uint64_t{1} << (code - 1) : uint64_t{0};
+  };
+  auto cost = [&](int x, int y, int d) -> uint64_t {
+    if (x - d < 0) return static_cast<uint64_t>(points);
+    return static_cast<uint64_t>(__builtin_popcount(out.left_code[idx(x, y)] ^ out.right_code[idx(x - d, y)]));
+  };
+  auto vertical = [&](int x, int y, int d) {
+    uint64_t sum = 0;
+    for (int j = -15; j <= 15; ++j) {
+      if (y + j >= 0 && y + j < height) sum += weight(idx(x, y), idx(x, y + j)) * cost(x, y + j, d);
+    }
+    return sum;
+  };
+  std::vector<uint64_t> h(static_cast<size_t>(width) * height * levels);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      for (int d = 0; d < levels; ++d) {
+        uint64_t sum = 0;
+        for (int i = -15; i <= 15; ++i) {
+          if (x + i >= 0 && x + i < width) sum += weight(idx(x, y), idx(x + i, y)) * vertical(x + i, y, d);
+        }
+        h[idx(x, y) * levels + d] = sum;
+      }
+    }
+  }
+  auto hat = [&](int x, int y, int d) { return h[idx(x, y) * levels + d]; };
+  auto column_weight = [&](int x, int y) {
+    uint64_t sum = 0;
+    for (int j = -15; j <= 15; ++j) {
+      if (y + j >= 0 && y + j < height) sum += weight(idx(x, y), idx(x, y + j));
+    }
+    return sum;
+  };
+  auto normalized = [&](int x, int y, int d) -> uint64_t {
+    uint64_t total = 0;
+    for (int i = -15; i <= 15; ++i) {
+      if (x + i >= 0 && x + i < width) total += weight(idx(x, y), idx(x + i, y)) * column_weight(x + i, y);
+    }
+    if (total == 0) return 0;
+    int e = 0;
+    while ((uint64_t{2} << e) <= total) ++e;
+    uint64_t r = (uint64_t{1} << (e + 9)) / total;
+    return (hat(x, y, d) * r) >> e;
+  };
+  out.winner.resize(static_cast<size_t>(width) * height);
+  out.best.resize(out.winner.size());
+  out.right.resize(out.winner.size());
+  out.pre_median.resize(out.winner.size());
+  for (int y = 0; y < height; ++y) {
+    for (int xr = 0; xr < width; ++xr) {
+      int best = 0;
+      for (int d = 0; d <= std::min(levels - 1, width - 1 - xr); ++d) {
+        if (normalized(xr + d, y, d) < normalized(xr + best, y, best)) best = d;
+      }
+      out.right[idx(xr, y)] = best;
+    }
+    for (int x = 0; x < width; ++x) {
+      int dmax = std::min(levels - 1, x);
+      int best = 0;
+      for (int d = 0; d <= dmax; ++d) {
+        if (hat(x, y, d) < hat(x, y, best)) best = d;
+      }
+      uint64_t c1 = hat(x, y, best);
+      bool second = false;
+      uint64_t c2 = 0;
+      for (int d = 0; d <= dmax; ++d) {
+        if (std::abs(d - best) >= 2 && (!second || hat(x, y, d) < c2)) {
+          c2 = hat(x, y, d);
+          second = true;
+        }
+      }
+      double value = 16.0 * best;
+      if (config.refine_enable && best > 0 && best < dmax) {
+        double cm = static_cast<double>(hat(x, y, best - 1));
+        double cp = static_cast<double>(hat(x, y, best + 1));
+        double offset = 8.0 * (cm - cp) / (cm + cp - 2.0 * c1);
+        // Half away from zero, worked in doubles; the sums here are far below 2^40
+        value += offset < 0 ? -std::floor(-offset + 0.5) : std::floor(offset + 0.5);
+      }
+      bool invalid = (second && 256 * c1 > (256 - config.uniqueness) * c2) || r.left_invalid[idx(x, y)] ||
+                     r.right_invalid[idx(x - best, y)] ||
+                     (config.lr_enable && static_cast<uint32_t>(std::abs(best - out.right[idx(x - best, y)])) >
+                                              config.lr_threshold);
+      out.winner[idx(x, y)] = best;
+      out.best[idx(x, y)] = c1;
+      out.pre_median[idx(x, y)] = invalid ? tmk::kInvalidDisparity : static_cast<uint16_t>(value);
+    }
+  }
+  return out;
+}
+
+void test_naive_random() {
+  tmk::Random random(2024);
+  for (int round = 0; round < 10; ++round) {
+    const int width = 16 * static_cast<int>(random.range(1, 3));
+    const int height = 16 * static_cast<int>(random.range(1, 3));
+    tmk::Config config = tmk::Config::for_frame(width, height, 16 * static_cast<uint32_t>(random.range(1, 2)));
+    config.census_count = static_cast<uint32_t>(random.range(1, 24));
+    for (int k = 0; k < 24; ++k) {
+      config.census_dx[k] = static_cast<int>(random.range(-3, 3));
+      config.census_dy[k] = static_cast<int>(random.range(-3, 3));
+    }
+    config.weight_shift = static_cast<uint32_t>(random.range(0, 3));
+    for (auto& code : config.weight_table) code = static_cast<uint8_t>(random.range(0, 7));
+    config.uniqueness = static_cast<uint32_t>(random.range(0, 40));
+    config.lr_threshold = static_cast<uint32_t>(random.range(0, 2));
+    config.outside_policy = static_cast<uint32_t>(random.range(0, 1));
+
+    tmk::SceneParams params;
+    params.width = width;
+    params.height = height;
+    params.levels = static_cast<int>(config.ndisp);
+    params.kind = static_cast<tmk::SceneKind>(random.range(0, 5));
+    params.left_mesh = static_cast<tmk::MeshKind>(random.range(0, 4));
+    params.right_mesh = static_cast<tmk::MeshKind>(random.range(0, 4));
+    params.seed = random.next();
+    params.supersample = 1;
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    tmk::FrameResult model = tmk::run_source(config, tmk::source_from_scene(scene));
+    NaiveFrame naive = naive_frame(config, model);
+
+    CHECK(model.left_code == naive.left_code);
+    CHECK(model.right_code == naive.right_code);
+    size_t winners = 0, costs = 0, rights = 0, outputs = 0;
+    for (size_t i = 0; i < naive.winner.size(); ++i) {
+      winners += model.winner[i] != naive.winner[i];
+      costs += model.best_cost[i] != naive.best[i];
+      rights += model.right_disparity[i] != naive.right[i];
+      outputs += model.pre_median[i] != naive.pre_median[i];
+    }
+    if (winners + costs + rights + outputs) {
+      std::printf("  round %d %dx%d: %zu winners, %zu costs, %zu right, %zu outputs differ\n", round, width, height,
+                  winners, costs, rights, outputs);
+    }
+    CHECK_EQ(winners + costs + rights + outputs, 0);
+  }
+}
+
+// Memory image
+void test_memory_round_trip() {
+  tmk::SceneParams params;
+  params.width = 48;
+  params.height = 32;
+  params.levels = 16;
+  params.kind = tmk::SceneKind::kMixed;
+  params.left_mesh = tmk::MeshKind::kRadial;
+  params.right_mesh = tmk::MeshKind::kRadial;
+  params.seed = 5;
+  tmk::StereoFrame scene = tmk::render_scene(params);
+
+  tmk::Config config = tmk::Config::for_frame(48, 32, 16);
+  config.src_ly_base = 0x10000;
+  config.src_ly_stride = 128;
+  config.src_luv_base = 0x20040;
+  config.src_ry_base = 0xFFFF0000u;
+  config.mesh_l_base = 0x30000;
+  config.mesh_l_stride = 256;
+  config.mesh_r_base = 0x30FC0;
+  config.out_disp_base = 0x40FC0;
+  config.out_disp_stride = 192;
+  config.out_conf_base = 0x50000;
+  tmk::SparseMemory memory(0xA5);
+  tmk::load_scene(scene, config, memory);
+  tmk::FrameResult from_memory = tmk::run_frame(config, memory);
+  tmk::FrameResult direct = tmk::run_source(config, tmk::source_from_scene(scene));
+  CHECK(from_memory.ran);
+  CHECK(from_memory.disparity == direct.disparity);
+  CHECK(from_memory.output_confidence == direct.output_confidence);
+  CHECK(from_memory.left_luma == direct.left_luma);
+
+  tmk::SparseMemory output(0);
+  tmk::store_outputs(config, from_memory, output);
+  std::vector<uint32_t> written = output.written_addresses();
+  CHECK_EQ(written.size(), 48 * 32 * 3);
+  CHECK(output.was_written(0x40FC0 + 95));
+  CHECK(!output.was_written(0x40FC0 + 96));
+  CHECK(output.was_written(0x40FC0 + 192));
+  CHECK(!output.was_written(0x50000 + 48));
+  uint16_t pixel = from_memory.disparity[from_memory.index(7, 3)];
+  uint32_t address = 0x40FC0 + 3 * 192 + 14;
+  CHECK_EQ(output.read_byte(address), pixel & 0xFF);
+  CHECK_EQ(output.read_byte(address + 1), pixel >> 8);
+  CHECK_EQ(output.read_byte(0x50000 + 31 * 64 + 47), from_memory.output_confidence[from_memory.index(47, 31)]);
+}
+
+// Renderer
+void test_renderer() {
+  tmk::SceneParams params;
+  params.width = 64;
+  params.height = 48;
+  params.levels = 32;
+  params.kind = tmk::SceneKind::kSteps;
+  tmk::StereoFrame first = tmk::render_scene(params);
+  tmk::StereoFrame second = tmk::render_scene(params);
+  CHECK(first.left_y.pixels == second.left_y.pixels);
+  CHECK(first.right_y.pixels == second.right_y.pixels);
+  CHECK(first.truth_disparity == second.truth_disparity);
+  params.seed = 2;
+  tmk::StereoFrame other = tmk::render_scene(params);
+  CHECK(first.left_y.pixels != other.left_y.pixels);
+
+  bool truth_ok = true;
+  bool edge_occluded = true;
+  for (int y = 0; y < first.height; ++y) {
+    for (int x = 0; x < first.width; ++x) {
+      double d = first.truth(x, y);
+      truth_ok = truth_ok && d >= 0.0 && d < params.levels;
+      if (x - d < 0.0) edge_occluded = edge_occluded && first.is_occluded(x, y);
+    }
+  }
+  CHECK(truth_ok);
+  CHECK(edge_occluded);
+  CHECK_EQ(first.left_mesh.x(3, 2), 3 * 1024);
+  CHECK_EQ(first.left_mesh.y(3, 2), 2 * 1024);
+  CHECK_EQ(first.left_uv.pixels.size(), 64 * 24);
+
+  params.kind = tmk::SceneKind::kGray;
+  tmk::StereoFrame grey = tmk::render_scene(params);
+  bool grey_ok = true;
+  for (uint8_t value : grey.left_y.pixels) grey_ok = grey_ok && value == 128;
+  for (uint8_t value : grey.left_uv.pixels) grey_ok = grey_ok && value == 128;
+  for (uint8_t value : grey.right_y.pixels) grey_ok = grey_ok && value == 128;
+  CHECK(grey_ok);
+
+  // Lens inversion and mesh nodes
+  const tmk::MeshKind lenses[] = {tmk::MeshKind::kRadial, tmk::MeshKind::kVertical};
+  for (tmk::MeshKind kind : lenses) {
+    tmk::LensModel lens = tmk::make_lens(kind, 1280, 800, true, 40.0);
+    double x = 0.0, y = 0.0, u = 0.0, v = 0.0;
+    lens.invert(3.25, 791.5, x, y);
+    lens.map(x, y, u, v);
+    CHECK(std::fabs(u - 3.25) < 1e-6 && std::fabs(v - 791.5) < 1e-6);
+    tmk::MeshGrid mesh = tmk::make_mesh(kind, lens, 1280, 800, 1);
+    lens.map(16.0 * 80, 16.0 * 50, u, v);
+    CHECK_EQ(mesh.x(80, 50), std::llround(64.0 * u));
+    CHECK_EQ(mesh.y(80, 50), std::llround(64.0 * v));
+  }
+  tmk::LensModel vertical = tmk::make_lens(tmk::MeshKind::kVertical, 1280, 48, false, 40.0);
+  double u = 0.0, v = 0.0;
+  vertical.map(0.0, 47.0, u, v);
+  CHECK(std::fabs(v - 47.0 + 40.0) < 0.5);
+
+  // Far meshes stay inside int32 and reach its ends
+  tmk::LensModel identity = tmk::make_lens(tmk::MeshKind::kIdentity, 320, 240, false, 40.0);
+  tmk::MeshGrid extreme = tmk::make_mesh(tmk::MeshKind::kExtreme, identity, 320, 240, 7);
+  bool has_max = false;
+  bool has_min = false;
+  for (int32_t value : extreme.coords) {
+    has_max = has_max || value == kMax32;
+    has_min = has_min || value == kMin32;
+  }
+  CHECK(has_max && has_min);
+  tmk::MeshGrid outside = tmk::make_mesh(tmk::MeshKind::kOutside, identity, 320, 240, 7);
+  CHECK(outside.x(0, 0) < -64 * 5000);
+  CHECK(outside.x(20, 3) > 64 * 7000);
+  CHECK(outside.y(10, 15) > 64 * 9000);
+  CHECK_EQ(outside.x(10, 8), 10 * 1024);
+
+  // Stride and base alignment of the plane writer
+  std::vector<uint8_t> buffer(3 + 100 * 48, 0xEE);
+  tmk::store_plane(first.left_y, buffer.data() + 3, 100);
+  CHECK_EQ(buffer[3 + 100 * 5 + 7], first.left_y.at(7, 5));
+  CHECK_EQ(buffer[3 + 100 * 5 + 64], 0xEE);
+  std::vector<uint8_t> nodes(72 * 4, 0);
+  tmk::store_mesh(first.left_mesh, nodes.data(), 72);
+  CHECK_EQ(nodes[72 * 2 + 8 * 3], 0x00);
+  CHECK_EQ(nodes[72 * 2 + 8 * 3 + 1], 0x0C);
+  CHECK_EQ(nodes[72 * 2 + 8 * 3 + 5], 0x08);
+}
+
+// Speed of a 1280x96 frame at 128 levels
+void test_speed() {
+  tmk::SceneParams params;
+  params.width = 1280;
+  params.height = 96;
+  params.levels = 128;
+  params.supersample = 1;
+  tmk::StereoFrame scene = tmk::render_scene(params);
+  tmk::Config config = tmk::Config::for_frame(1280, 96, 128);
+  auto start = std::chrono::steady_clock::now();
+  tmk::FrameResult result = tmk::run_source(config, tmk::source_from_scene(scene));
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  std::printf("  1280x96 at 128 levels: %.2f s\n", seconds);
+  CHECK(result.ran);
+  CHECK(seconds < 20.0);
+}
+
+}  // namespace
+
+int main() {
+  const std::pair<const char*, void (*)()> tests[] = {
+      {"config_reset", test_config_reset},
+      {"config_checks", test_config_checks},
+      {"config_rejected_frame", test_config_rejected_frame},
+      {"mesh_position", test_mesh_position},
+      {"bilinear", test_bilinear},
+      {"rectify_frame", test_rectify_frame},
+      {"chroma_odd_position", test_chroma_odd_position},
+      {"extreme_mesh", test_extreme_mesh},
+      {"census", test_census},
+      {"grey_frame", test_grey_frame},
+      {"bounds_reached", test_bounds_reached},
+      {"weights", test_weights},
+      {"selection", test_selection},
+      {"right_view", test_right_view},
+      {"median", test_median},
+      {"shifted_texture", test_shifted_texture},
+      {"naive_random", test_naive_random},
+      {"memory_round_trip", test_memory_round_trip},
+      {"renderer", test_renderer},
+      {"speed", test_speed},
+  };
+  for (const auto& test : tests) {
+    current = test.first;
+    int failed_before = failed;
+    try {
+      test.second();
+    } catch (const std::exception& error) {
+      ++failed;
+      std::printf("FAIL %s: exception %s\n", test.first, error.what());
+    }
+    std::printf("%s %s\n", failed == failed_before ? "ok  " : "FAIL", test.first);
+  }
+  std::printf("model-test: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
