@@ -70,6 +70,9 @@ package tmk_pkg;
   localparam int unsigned LaneWidth = $clog2(LaneCount);
   localparam int unsigned VSumWidth = 16;
   localparam int unsigned HSumWidth = 27;
+  localparam int unsigned ColWeightWidth = 11;
+  localparam int unsigned TotalWeightWidth = 22;
+  localparam int unsigned NormCostWidth = 14;
   localparam int unsigned OutDispWidth = 16;
   localparam int unsigned ConfWidth = 8;
   localparam int unsigned FracWidth = 6;
@@ -81,6 +84,9 @@ package tmk_pkg;
   // Bounds of the aggregation sums, asserted in the units
   localparam int unsigned VSumBound = CensusPointCount * 64 * WindowSize;
   localparam int unsigned HSumBound = VSumBound * 64 * WindowSize;
+  localparam int unsigned ColWeightBound = 64 * WindowSize;
+  localparam int unsigned TotalWeightBound = ColWeightBound * 64 * WindowSize;
+  localparam int unsigned NormCostBound = CensusPointCount * 512;
 
   localparam logic [OutDispWidth-1:0] DispInvalid = '1;
 
@@ -295,13 +301,13 @@ package tmk_pkg;
   // Line buffers and census (tmk_lbuf <-> tmk_cwgt)
   // ---------------------------------------------------------------------------
 
-  // One 7-row column of the census ring, rows y-3 to y+3 (index 0 is y-3)
+  // One 7-row column of the census ring, rows y-3 to y+3 clamped into the
+  // frame (index 0 is y-3). Column 0 of a row carries first, and three pad
+  // steps after column W-1 repeat the edge column without a ring read.
   typedef struct packed {
     tmk_rect_px_t [CensusWindowSize-1:0] px;
-    coord_t                          x;
-    coord_t                          y;
-    logic                            row_last;
-    logic                            frame_last;
+    logic                                first;
+    logic                                pad;
   } tmk_census_col_t;
 
   typedef struct packed {
@@ -352,16 +358,20 @@ package tmk_pkg;
   } tmk_col_pkt_t;
 
   // One disparity group of vertical sums, lanes in disparity order
+  // col_weight is the column's vertical weight sum Sv, the same in every group
   typedef struct packed {
     vsum_t [LaneCount-1:0]       vsum;
+    logic [ColWeightWidth-1:0]   col_weight;
     logic [GroupWidth-1:0]   group;
     logic                    group_last;
     tmk_hside_t              side;
   } tmk_vgroup_t;
 
   // One disparity group of horizontal sums for output pixel (x, y)
+  // total_weight is the pixel's total support weight Wt, the same in every group
   typedef struct packed {
     hsum_t [LaneCount-1:0]       hsum;
+    logic [TotalWeightWidth-1:0] total_weight;
     logic [GroupWidth-1:0]   group;
     logic                    group_last;
     coord_t                  x;
