@@ -1,0 +1,13 @@
+// Compile check of the register header, C++ and C-compatible uses
+#include "tmk_regs.h"
+
+static_assert(TMK_WEIGHT_TABLE(3) == 0x07Cu, "weight table offsets");
+static_assert(TMK_CENSUS_POINT(23) == 0x15Cu, "census point offsets");
+static_assert(TMK_REC_INVALID(1) == 0x260u, "record offsets");
+static_assert(TMK_CENSUS_POINT_VALUE(-2, -3) == TMK_CENSUS_POINT0_RESET, "census point packing");
+static_assert(TMK_CENSUS_POINT_VALUE(2, 3) == TMK_CENSUS_POINT5_RESET, "census point packing");
+static_assert(((TMK_WEIGHT_TABLE0_RESET >> TMK_WEIGHT_ENTRY_SHIFT(0)) & TMK_WEIGHT_CODE_MASK) == 7u,
+              "weight entry 0");
+static_assert(TMK_WEIGHT_ENTRY_REG(29) == 3u && TMK_WEIGHT_ENTRY_SHIFT(29) == 20u, "weight entry 29");
+
+int main() { return 0; }
