@@ -44,7 +44,7 @@ lint:
 
 test:
 	@mkdir -p $(BUILD)
-	@tools/run_tests.sh $(TEST_JOBS) $(MODEL_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+	@tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
 
 # Before the top exists, every module that is present is elaborated as its own top
 ELAB_TOP := $(if $(wildcard rtl/tmk_top.sv),tmk_top,)

@@ -29,6 +29,20 @@ def net_names(module):
     return names
 
 
+def used_bits(module):
+    """Bits read by a cell input or driven out of a module port."""
+    used = set()
+    for cell in module.get("cells", {}).values():
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if directions.get(port, "input") != "output":
+                used.update(bit for bit in bits if isinstance(bit, int))
+    for port in module.get("ports", {}).values():
+        if port["direction"] != "input":
+            used.update(bit for bit in port["bits"] if isinstance(bit, int))
+    return used
+
+
 def main():
     log_path, json_path = sys.argv[1], sys.argv[2]
     problems = []
@@ -75,6 +89,7 @@ def main():
     memories = 0
     for module_name, module in design["modules"].items():
         names = None
+        used = used_bits(module)
         for cell_name, cell in module.get("cells", {}).items():
             kind = cell["type"]
             if kind in LATCH_TYPES:
@@ -90,9 +105,11 @@ def main():
                 # assigned, or only assigned in a reset branch
                 names = names or net_names(module)
                 sinks = [names.get(bit, str(bit)) for bit, source in
-                         zip(cell["connections"]["Y"], cell["connections"]["A"]) if source == "x"]
-                problems.append(f"undriven (never assigned, or only in reset) {module_name}: "
-                                f"{', '.join(sinks[:8])}")
+                         zip(cell["connections"]["Y"], cell["connections"]["A"])
+                         if source == "x" and bit in used]
+                if sinks:
+                        problems.append(f"undriven (never assigned, or only in reset) "
+                                    f"{module_name}: {', '.join(sinks[:8])}")
 
     print(f"elab: {len(design['modules'])} modules, {memories} inferred memories")
     for problem in problems:
