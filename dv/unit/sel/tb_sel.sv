@@ -1,0 +1,641 @@
+// Unit testbench of tmk_sel against a behavioural model of the selection rules
+
+module tb_sel;
+  import tmk_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned Bound = HSumBound;
+
+  // Cost patterns of one pixel
+  typedef enum int {
+    PatternRandom,
+    PatternSmall,
+    PatternFlat,
+    PatternZero,
+    PatternParabola,
+    PatternFalling,
+    PatternPairTie,
+    PatternRatio,
+    PatternHigh,
+    PatternCount
+  } pattern_e;
+
+  // Input and output pacing
+  typedef enum int {
+    PaceFull,
+    PaceRandom,
+    PaceBursty
+  } pace_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  tmk_frame_cfg_t cfg;
+  logic frame_start;
+  logic frame_abort;
+  tmk_hgroup_t group;
+  logic group_valid;
+  logic group_ready;
+  tmk_left_res_t left;
+  logic left_valid;
+  logic left_ready;
+  tmk_right_res_t right;
+  logic right_valid;
+  logic right_ready;
+
+  tmk_sel #(
+      .Cfg(TmkDefaultCfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .frame_start_i(frame_start),
+      .frame_abort_i(frame_abort),
+      .group_i      (group),
+      .group_valid_i(group_valid),
+      .group_ready_o(group_ready),
+      .left_o       (left),
+      .left_valid_o (left_valid),
+      .left_ready_i (left_ready),
+      .right_o      (right),
+      .right_valid_o(right_valid),
+      .right_ready_i(right_ready)
+  );
+
+  // Frame under test
+  int width;
+  int height;
+  int ndisp;
+  int unsigned ratio;
+  bit refine;
+  int gain;
+  int unsigned cost[];
+  int unsigned weight[];
+  bit inv_left[];
+  bit inv_right[];
+  tmk_hgroup_t groups[$];
+  tmk_left_res_t expect_left[$];
+  tmk_right_res_t expect_right[$];
+  pace_e in_pace;
+  pace_e out_pace;
+  bit driving;
+  int sent = 0;
+  int errors;
+  longint cycle = 0;
+  longint input_stalls = 0;
+  int left_seen = 0;
+  int right_seen = 0;
+
+  function automatic longint cost_at(int x, int y, int d);
+    return longint'(cost[(y*width+x)*ndisp+d]);
+  endfunction
+
+  // Normalized cost of the right view
+  function automatic longint norm_at(int x, int y, int d);
+    longint total;
+    longint reciprocal;
+    int exponent;
+    total = longint'(weight[y*width+x]);
+    if (total == 0) begin
+      hits[CoverWeightZero]++;
+      return 0;
+    end
+    if ((total & (total - 1)) == 0) hits[CoverWeightPower]++;
+    exponent = 0;
+    while ((longint'(1) << (exponent + 1)) <= total) exponent++;
+    reciprocal = (longint'(1) << (exponent + 9)) / total;
+    return (cost_at(x, y, d) * reciprocal) >> exponent;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Cover points of the model, each must be hit at least once
+  typedef enum int {
+    CoverRefined,
+    CoverRefineNegative,
+    CoverRefineEdgeLow,
+    CoverRefineEdgeHigh,
+    CoverSecondAbsent,
+    CoverSecondZero,
+    CoverUniqueFail,
+    CoverUniqueEqual,
+    CoverConfSaturated,
+    CoverConfFull,
+    CoverWinnerAtZero,
+    CoverWinnerAtMax,
+    CoverWinnerTie,
+    CoverRightTie,
+    CoverRightCut,
+    CoverNormChanges,
+    CoverWeightZero,
+    CoverWeightPower,
+    CoverPoints
+  } cover_e;
+
+  int unsigned hits[CoverPoints];
+
+  // Behavioural model, written from the selection and right-view rules
+  function automatic tmk_left_res_t model_left(int x, int y);
+    tmk_left_res_t res;
+    int dmax;
+    int d1;
+    longint c1;
+    longint c2;
+    bit exists;
+    bit fail;
+    int disp;
+    int conf;
+    dmax = min2(ndisp - 1, x);
+    d1   = 0;
+    c1   = cost_at(x, y, 0);
+    for (int d = 1; d <= dmax; d++) begin
+      if (cost_at(x, y, d) < c1) begin
+        d1 = d;
+        c1 = cost_at(x, y, d);
+      end
+    end
+    exists = 1'b0;
+    c2 = 0;
+    for (int d = 0; d <= dmax; d++) begin
+      if ((d - d1 >= 2 || d1 - d >= 2) && (!exists || cost_at(x, y, d) < c2)) begin
+        exists = 1'b1;
+        c2 = cost_at(x, y, d);
+      end
+    end
+    fail = exists && (256 * c1 > (256 - longint'(ratio)) * c2);
+    if (!exists) hits[CoverSecondAbsent]++;
+    if (exists && c2 == 0) hits[CoverSecondZero]++;
+    if (fail) hits[CoverUniqueFail]++;
+    if (exists && ratio != 0 && 256 * c1 == (256 - longint'(ratio)) * c2) hits[CoverUniqueEqual]++;
+    if (d1 == 0 && dmax > 0) hits[CoverWinnerAtZero]++;
+    if (d1 == dmax && dmax > 0) hits[CoverWinnerAtMax]++;
+    if (d1 < dmax && cost_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
+    if (refine && d1 > 0 && d1 < dmax) begin
+      longint cm;
+      longint cp;
+      longint num;
+      longint den;
+      longint magnitude;
+      cm = cost_at(x, y, d1 - 1);
+      cp = cost_at(x, y, d1 + 1);
+      den = cm + cp - 2 * c1;
+      num = cm - cp;
+      magnitude = (16 * (num < 0 ? -num : num) + den) / (2 * den);
+      hits[CoverRefined]++;
+      if (num < 0 && magnitude != 0) hits[CoverRefineNegative]++;
+      if (magnitude == 8) hits[CoverRefineEdgeHigh]++;
+      if (magnitude == 0) hits[CoverRefineEdgeLow]++;
+      disp = 16 * d1 + int'(num < 0 ? -magnitude : magnitude);
+    end else begin
+      disp = 16 * d1;
+    end
+    if (!exists || c2 == 0) begin
+      conf = 0;
+    end else begin
+      longint q;
+      q = (256 * (c2 - c1)) / c2;
+      if (q == 256) hits[CoverConfFull]++;
+      q = q << gain;
+      if (q > 255) hits[CoverConfSaturated]++;
+      conf = (q > 255) ? 255 : int'(q);
+    end
+    res.disp = OutDispWidth'(disp);
+    res.d1 = DispWidth'(d1);
+    res.conf = ConfWidth'(conf);
+    res.invalid = fail || inv_left[y*width+x];
+    res.x = coord_t'(x);
+    res.y = coord_t'(y);
+    res.frame_last = (x == width - 1) && (y == height - 1);
+    return res;
+  endfunction
+
+  function automatic tmk_right_res_t model_right(int xr, int y);
+    tmk_right_res_t res;
+    int best;
+    int limit;
+    limit = min2(ndisp - 1, width - 1 - xr);
+    best  = 0;
+    for (int d = 1; d <= limit; d++) begin
+      if (norm_at(xr + d, y, d) < norm_at(xr + best, y, best)) begin
+        best = d;
+      end else if (norm_at(xr + d, y, d) == norm_at(xr + best, y, best)) begin
+        hits[CoverRightTie]++;
+      end
+    end
+    if (limit < ndisp - 1) hits[CoverRightCut]++;
+    begin
+      int raw;
+      raw = 0;
+      for (int d = 1; d <= limit; d++) begin
+        if (cost_at(xr + d, y, d) < cost_at(xr + raw, y, raw)) raw = d;
+      end
+      if (raw != best) hits[CoverNormChanges]++;
+    end
+    res.disp = DispWidth'(best);
+    res.inv_right = inv_right[y*width+xr];
+    res.x = coord_t'(xr);
+    res.y = coord_t'(y);
+    res.frame_last = (xr == width - 1) && (y == height - 1);
+    return res;
+  endfunction
+
+  // Cost patterns
+  function automatic int unsigned random_cost(int unsigned limit);
+    return $urandom_range(limit, 0);
+  endfunction
+
+  task automatic fill_pixel(int x, int y, pattern_e pattern);
+    int base;
+    int dmax;
+    int centre;
+    int unsigned level;
+    base = (y * width + x) * ndisp;
+    dmax = min2(ndisp - 1, x);
+    for (int d = 0; d < ndisp; d++) begin
+      cost[base+d] = random_cost(Bound);
+    end
+    // Every cost is at most 24 times the pixel's total weight
+    case ($urandom_range(
+        9, 0
+    ))
+      0: weight[y*width+x] = 0;
+      1: weight[y*width+x] = 1 << $urandom_range(21, 0);
+      2: weight[y*width+x] = $urandom_range(100, 1);
+      3: weight[y*width+x] = TotalWeightBound - $urandom_range(3, 0);
+      default: weight[y*width+x] = $urandom_range(TotalWeightBound, 1);
+    endcase
+    case (pattern)
+      PatternSmall: begin
+        for (int d = 0; d <= dmax; d++) cost[base+d] = random_cost(3);
+      end
+      PatternFlat: begin
+        level = random_cost(Bound);
+        for (int d = 0; d <= dmax; d++) cost[base+d] = level;
+      end
+      PatternZero: begin
+        for (int d = 0; d <= dmax; d++) cost[base+d] = 0;
+      end
+      PatternParabola: begin
+        int unsigned curve;
+        centre = $urandom_range(dmax, 0);
+        curve  = $urandom_range(5000, 1);
+        level  = random_cost(1_000_000);
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = level + curve * (d - centre) * (d - centre) + random_cost(curve * 2);
+        end
+      end
+      PatternFalling: begin
+        // Minimum at dmax, the last candidate
+        for (int d = 0; d <= dmax; d++) cost[base+d] = 1000 * (dmax - d) + random_cost(999);
+        if ($urandom_range(1, 0) == 1) cost[base+dmax] = 0;
+      end
+      PatternPairTie: begin
+        centre = $urandom_range(dmax, 0);
+        level  = random_cost(1000);
+        for (int d = 0; d <= dmax; d++) cost[base+d] = level + 1 + random_cost(Bound - 2000);
+        cost[base+centre] = level;
+        if (centre < dmax) cost[base+centre+1] = level;
+      end
+      PatternRatio: begin
+        // Second cost right at the uniqueness limit
+        int unsigned c1;
+        int unsigned c2;
+        int other;
+        centre = $urandom_range(dmax, 0);
+        c1 = $urandom_range(200_000, 0);
+        c2 = int'((longint'(c1) * 256 + 255 - longint'(ratio)) / (256 - longint'(ratio)));
+        c2 = c2 + $urandom_range(2, 0) - 1;
+        if (c2 < c1) c2 = c1;
+        for (int d = 0; d <= dmax; d++) cost[base+d] = c2 + 1 + random_cost(1000);
+        cost[base+centre] = c1;
+        other = $urandom_range(dmax, 0);
+        if (other - centre >= 2 || centre - other >= 2) cost[base+other] = c2;
+      end
+      PatternHigh: begin
+        for (int d = 0; d <= dmax; d++) cost[base+d] = Bound - random_cost(3);
+      end
+      default: begin
+      end
+    endcase
+    for (int d = 0; d < ndisp; d++) begin
+      if (longint'(cost[base+d]) > 24 * longint'(weight[y*width+x])) begin
+        cost[base+d] = 24 * weight[y*width+x] - $urandom_range(1, 0) * (weight[y*width+x] != 0);
+      end
+    end
+  endtask
+
+  task automatic build_frame(int w, int h, int d, int unsigned r, bit refine_on, int conf_gain,
+                             int pattern_weight);
+    width = w;
+    height = h;
+    ndisp = d;
+    ratio = r;
+    refine = refine_on;
+    gain = conf_gain;
+    cost = new[w * h * d];
+    inv_left = new[w * h];
+    weight = new[w * h];
+    inv_right = new[w * h];
+    groups.delete();
+    expect_left.delete();
+    expect_right.delete();
+
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        pattern_e pattern;
+        if ($urandom_range(99, 0) < pattern_weight) begin
+          pattern = pattern_e'($urandom_range(PatternCount - 1, 0));
+        end else begin
+          pattern = PatternRandom;
+        end
+        fill_pixel(x, y, pattern);
+        inv_left[y*w+x]  = $urandom_range(9, 0) == 0;
+        inv_right[y*w+x] = $urandom_range(9, 0) == 0;
+      end
+    end
+
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        for (int g = 0; g < d / 16; g++) begin
+          tmk_hgroup_t item;
+          item = '0;
+          for (int l = 0; l < 16; l++) item.hsum[l] = hsum_t'(cost_at(x, y, 16 * g + l));
+          item.total_weight = TotalWeightWidth'(weight[y*w+x]);
+          item.group = GroupWidth'(g);
+          item.group_last = g == d / 16 - 1;
+          item.x = coord_t'(x);
+          item.y = coord_t'(y);
+          item.inv_left = inv_left[y*w+x];
+          item.inv_right = inv_right[y*w+x];
+          item.frame_last = (x == w - 1) && (y == h - 1);
+          groups.push_back(item);
+        end
+        expect_left.push_back(model_left(x, y));
+      end
+      for (int xr = 0; xr < w; xr++) expect_right.push_back(model_right(xr, y));
+    end
+  endtask
+
+  function automatic tmk_frame_cfg_t frame_cfg();
+    tmk_frame_cfg_t value;
+    value = '0;
+    value.width = coord_t'(width);
+    value.height = coord_t'(height);
+    value.ndisp = (DispWidth + 1)'(ndisp);
+    value.uniqueness = 8'(ratio);
+    value.refine_enable = refine;
+    value.conf_gain = 3'(gain);
+    value.lr_enable = 1'b1;
+    value.median_enable = 1'b1;
+    return value;
+  endfunction
+
+  // Input driver, holds valid and payload until ready
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (frame_start) begin
+      input_stalls <= 0;
+    end else if (group_valid && !group_ready && driving) begin
+      input_stalls <= input_stalls + 1;
+    end
+    if (frame_start) begin
+      sent <= 0;
+      group_valid <= 1'b0;
+    end else if (!driving) begin
+      group_valid <= 1'b0;
+    end else if (!group_valid || group_ready) begin
+      int next;
+      next = sent + int'(group_valid && group_ready);
+      sent <= next;
+      if (next < groups.size() && (in_pace == PaceFull || (in_pace == PaceRandom && $urandom_range(
+              3, 0
+          ) != 0) || (in_pace == PaceBursty && (cycle % 64) < 40))) begin
+        group_valid <= 1'b1;
+        group <= groups[next];
+      end else begin
+        group_valid <= 1'b0;
+        group <= 'x;
+      end
+    end
+  end
+
+  // Output pacing
+  always @(posedge clk) begin
+    case (out_pace)
+      PaceFull: begin
+        left_ready  <= 1'b1;
+        right_ready <= 1'b1;
+      end
+      PaceRandom: begin
+        left_ready  <= $urandom_range(2, 0) != 0;
+        right_ready <= $urandom_range(2, 0) != 0;
+      end
+      default: begin
+        left_ready  <= (cycle % 200) < 60;
+        right_ready <= (cycle % 150) > 100;
+      end
+    endcase
+  end
+
+  // Monitors
+  always @(posedge clk) begin
+    if (frame_start) begin
+      left_seen  <= 0;
+      right_seen <= 0;
+    end
+    if (rst_n && left_valid && left_ready) begin
+      left_seen <= left_seen + 1;
+      if (expect_left.size() == 0) begin
+        $error("MISMATCH left result beyond the expected count: %p", left);
+        errors <= errors + 1;
+      end else begin
+        tmk_left_res_t want;
+        want = expect_left.pop_front();
+        if (left !== want) begin
+          $error("MISMATCH left at (%0d, %0d): got %p want %p", want.x, want.y, left, want);
+          errors <= errors + 1;
+        end
+      end
+    end
+    if (rst_n && right_valid && right_ready) begin
+      right_seen <= right_seen + 1;
+      if (expect_right.size() == 0) begin
+        $error("MISMATCH right result beyond the expected count: %p", right);
+        errors <= errors + 1;
+      end else begin
+        tmk_right_res_t want;
+        want = expect_right.pop_front();
+        if (right !== want) begin
+          $error("MISMATCH right at (%0d, %0d): got %p want %p", want.x, want.y, right, want);
+          errors <= errors + 1;
+        end
+      end
+    end
+  end
+
+  // One frame from start to its last result
+  task automatic run_frame(string name, int w, int h, int d, int unsigned r, bit refine_on,
+                           int conf_gain, int pattern_weight, pace_e inp, pace_e outp,
+                           bit expect_full_rate);
+    longint start_cycle;
+    int left_total;
+    int right_total;
+    build_frame(w, h, d, r, refine_on, conf_gain, pattern_weight);
+    left_total = expect_left.size();
+    right_total = expect_right.size();
+    in_pace = inp;
+    out_pace = outp;
+    @(posedge clk);
+    cfg <= frame_cfg();
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    driving <= 1'b1;
+    start_cycle = cycle;
+    while (expect_left.size() != 0 || expect_right.size() != 0 || sent < groups.size()) begin
+      @(posedge clk);
+      if (cycle - start_cycle > longint'(WatchdogCycles)) begin
+        $error("WATCHDOG %s, %0d of %0d groups sent, %0d left and %0d right results missing", name,
+               sent, groups.size(), expect_left.size(), expect_right.size());
+        $fatal(1, "tb_sel: FAIL");
+      end
+    end
+    driving <= 1'b0;
+    repeat (40) @(posedge clk);
+    if (left_seen != left_total || right_seen != right_total) begin
+      $error("%s: %0d left and %0d right results, expected %0d and %0d", name, left_seen,
+             right_seen, left_total, right_total);
+      errors++;
+    end
+    if (left_valid || right_valid) begin
+      $error("%s: results left over after the frame", name);
+      errors++;
+    end
+    if (expect_full_rate && input_stalls != 0) begin
+      $error("%s: %0d input stalls at full rate", name, input_stalls);
+      errors++;
+    end
+    $display("%s: %0dx%0d ndisp %0d, %0d groups in %0d cycles, %0d input stalls", name, w, h, d,
+             groups.size(), cycle - start_cycle, input_stalls);
+  endtask
+
+  // Abort in mid-frame, then a clean frame
+  task automatic run_abort(string name);
+    build_frame(64, 3, 64, 20, 1'b1, 1, 30);
+    in_pace  = PaceRandom;
+    out_pace = PaceRandom;
+    @(posedge clk);
+    cfg <= frame_cfg();
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    driving <= 1'b1;
+    repeat (300 + $urandom_range(200, 0)) @(posedge clk);
+    driving <= 1'b0;
+    frame_abort <= 1'b1;
+    // Results of the aborted frame are dropped once the abort is seen, so later ones are errors
+    @(posedge clk);
+    expect_left.delete();
+    expect_right.delete();
+    repeat (30) begin
+      @(posedge clk);
+      if (left_valid || right_valid) begin
+        $error("%s: valid output during abort", name);
+        errors++;
+      end
+    end
+    frame_abort <= 1'b0;
+    @(posedge clk);
+    $display("%s: aborted after %0d groups", name, sent);
+  endtask
+
+  // Reset in mid-frame, the results of the frame are dropped
+  task automatic run_reset(string name);
+    build_frame(96, 3, 128, 16, 1'b1, 2, 50);
+    in_pace  = PaceFull;
+    out_pace = PaceRandom;
+    @(posedge clk);
+    cfg <= frame_cfg();
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    driving <= 1'b1;
+    repeat (700) @(posedge clk);
+    rst_n   <= 1'b0;
+    driving <= 1'b0;
+    @(posedge clk);
+    expect_left.delete();
+    expect_right.delete();
+    repeat (5) begin
+      @(posedge clk);
+      if (left_valid || right_valid) begin
+        $error("%s: valid output in reset", name);
+        errors++;
+      end
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("%s: reset after %0d groups", name, sent);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    cfg = '0;
+    frame_start = 1'b0;
+    frame_abort = 1'b0;
+    group_valid = 1'b0;
+    group = '0;
+    left_ready = 1'b0;
+    right_ready = 1'b0;
+    driving = 1'b0;
+    errors = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Full rate at eight groups, outputs always ready
+    run_frame("full_rate_128", 272, 3, 128, 0, 1'b1, 0, 30, PaceFull, PaceFull, 1'b1);
+    run_frame("full_rate_narrow", 64, 3, 128, 40, 1'b1, 2, 50, PaceFull, PaceFull, 1'b1);
+    // Every ndisp, patterns everywhere
+    for (int d = 16; d <= 128; d += 16) begin
+      run_frame($sformatf("patterns_d%0d", d), 16 * $urandom_range(12, 1), 2, d, $urandom_range(
+                255, 0), 1'($urandom_range(1, 0)), $urandom_range(7, 0), 80, PaceRandom, PaceRandom,
+                1'b0);
+    end
+    // Output stalls and gaps
+    run_frame("stalls_128", 160, 3, 128, 30, 1'b1, 3, 60, PaceFull, PaceRandom, 1'b0);
+    run_frame("bursty_48", 96, 4, 48, 100, 1'b1, 1, 60, PaceBursty, PaceBursty, 1'b0);
+    run_frame("fast_16", 48, 4, 16, 10, 1'b1, 4, 60, PaceFull, PaceFull, 1'b0);
+    run_frame("narrow_16x128", 16, 5, 128, 64, 1'b1, 5, 60, PaceRandom, PaceBursty, 1'b0);
+    run_frame("width_is_ndisp", 64, 3, 64, 20, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
+    run_frame("width_above_ndisp", 144, 3, 128, 20, 1'b1, 1, 60, PaceRandom, PaceFull, 1'b0);
+    run_frame("refine_off", 80, 2, 64, 0, 1'b0, 7, 60, PaceRandom, PaceRandom, 1'b0);
+    run_frame("ratio_255", 64, 2, 32, 255, 1'b1, 0, 60, PaceFull, PaceRandom, 1'b0);
+    // Abort, then a clean frame
+    run_abort("abort");
+    run_reset("reset_mid_frame");
+    run_frame("after_reset", 64, 3, 96, 30, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
+    run_frame("after_abort", 48, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
+
+    for (int k = 0; k < CoverPoints; k++) begin
+      $display("cover %s: %0d", cover_e'(k), hits[k]);
+      if (hits[k] == 0) begin
+        $error("cover point %s never hit", cover_e'(k));
+        errors++;
+      end
+    end
+
+    if (errors != 0) begin
+      $display("tb_sel: FAIL, %0d errors", errors);
+      $fatal(1, "tb_sel: FAIL");
+    end
+    $display("tb_sel: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,275 @@
+// Winner finish: second cost, uniqueness, refinement and confidence
+//
+// Both divisions are restoring dividers with one quotient bit per stage, and
+// the result leaves twelve cycles after its pixel's pairs. Refinement uses
+// floor((16 a + den) / (2 den)) = (floor(32 a / den) + 2) >> 2, which holds
+// because a <= den, so its divider needs only six quotient bits.
+module tmk_sel_finish
+  import tmk_pkg::*;
+#(
+    parameter int unsigned KeyWidth = HSumWidth + 1
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       flush_i,
+    input  logic          [DispWidth:0]                ndisp_i,
+    input  logic          [        7:0]                uniqueness_i,
+    input  logic                                       refine_enable_i,
+    input  logic          [        2:0]                conf_gain_i,
+    input  logic                                       valid_i,
+    input  logic          [        3:0][ KeyWidth-1:0] key_i,
+    input  logic          [        3:0][DispWidth-1:0] idx_i,
+    input  hsum_t                                      minus_i,
+    input  hsum_t                                      plus_i,
+    input  coord_t                                     x_i,
+    input  coord_t                                     y_i,
+    input  logic                                       inv_left_i,
+    input  logic                                       frame_last_i,
+    output logic                                       valid_o,
+    output tmk_left_res_t                              res_o
+);
+
+  localparam int unsigned Stages = 11;
+  localparam int unsigned RefineStart = 3;
+  localparam int unsigned RefineSteps = 5;
+  localparam int unsigned ConfStart = 3;
+  localparam int unsigned ConfSteps = 8;
+  localparam int unsigned DenWidth = HSumWidth + 1;
+  localparam int unsigned ProductWidth = HSumWidth + 8;
+
+  typedef logic [DispWidth-1:0] disp_t;
+  typedef logic [DenWidth-1:0] den_t;
+
+  typedef struct packed {
+    disp_t                     d1;
+    hsum_t                     c1;
+    hsum_t                     c2;
+    logic                      c2_exists;
+    logic                      refine;
+    coord_t                    x;
+    coord_t                    y;
+    logic                      inv_left;
+    logic                      frame_last;
+    // refinement
+    den_t                      minus_excess;
+    den_t                      plus_excess;
+    den_t                      den;
+    den_t                      refine_rem;
+    logic                      negative;
+    logic [RefineSteps:0]      refine_quot;
+    // confidence
+    hsum_t                     margin;
+    logic                      c1_zero;
+    logic                      conf_valid;
+    hsum_t                     conf_rem;
+    logic [ConfSteps-1:0]      conf_quot;
+    // uniqueness
+    logic [3:0][HSumWidth+2:0] partial;
+    logic [1:0][HSumWidth+4:0] partial_sum;
+    logic [ProductWidth-1:0]   product;
+    logic                      unique_fail;
+  } stage_t;
+
+  logic   [Stages:1] valid_q;
+  stage_t [Stages:1] stage_q;
+  stage_t [Stages:1] stage_d;
+
+  // One restoring step, remainder stays below the divisor
+  function automatic logic [DenWidth:0] divide_step(input den_t remainder, input den_t divisor);
+    logic [DenWidth+1:0] trial;
+    trial = {remainder, 1'b0} - {2'b00, divisor};
+    if (!trial[DenWidth+1]) begin
+      divide_step = {1'b1, trial[DenWidth-1:0]};
+    end else begin
+      divide_step = {1'b0, remainder[DenWidth-2:0], 1'b0};
+    end
+  endfunction
+
+  // Stage 1, second cost and refinement operands
+  always_comb begin
+    disp_t dmax;
+    logic  found;
+    stage_d[1] = '0;
+    stage_d[1].d1 = idx_i[0];
+    stage_d[1].c1 = key_i[0][HSumWidth-1:0];
+    stage_d[1].x = x_i;
+    stage_d[1].y = y_i;
+    stage_d[1].inv_left = inv_left_i;
+    stage_d[1].frame_last = frame_last_i;
+
+    found = 1'b0;
+    for (int i = 1; i < 4; i++) begin
+      if (!found && !key_i[i][KeyWidth-1] &&
+          (({1'b0, idx_i[i]} > {1'b0, idx_i[0]} + 1'b1) ||
+           ({1'b0, idx_i[i]} + 1'b1 < {1'b0, idx_i[0]}))) begin
+        found = 1'b1;
+        stage_d[1].c2 = key_i[i][HSumWidth-1:0];
+      end
+    end
+    stage_d[1].c2_exists = found;
+
+    dmax = (x_i < coord_t'(ndisp_i) - 1'b1) ? disp_t'(x_i) : disp_t'(ndisp_i - 1'b1);
+    stage_d[1].refine = refine_enable_i && (idx_i[0] != '0) && (idx_i[0] < dmax);
+    stage_d[1].minus_excess = den_t'(minus_i) - den_t'(key_i[0][HSumWidth-1:0]);
+    stage_d[1].plus_excess = den_t'(plus_i) - den_t'(key_i[0][HSumWidth-1:0]);
+  end
+
+  // Stage 2, denominator, numerator magnitude, first partial products
+  always_comb begin
+    stage_d[2] = stage_q[1];
+    stage_d[2].den = stage_q[1].minus_excess + stage_q[1].plus_excess;
+    stage_d[2].negative = stage_q[1].minus_excess < stage_q[1].plus_excess;
+    stage_d[2].refine_rem = stage_d[2].negative ?
+        stage_q[1].plus_excess - stage_q[1].minus_excess :
+        stage_q[1].minus_excess - stage_q[1].plus_excess;
+    stage_d[2].margin = stage_q[1].c2 - stage_q[1].c1;
+    stage_d[2].c1_zero = stage_q[1].c1 == '0;
+    stage_d[2].conf_valid = stage_q[1].c2_exists && (stage_q[1].c2 != '0);
+    for (int k = 0; k < 4; k++) begin
+      stage_d[2].partial[k] = (uniqueness_i[2*k] ? (HSumWidth + 3)'(stage_q[1].c2) : '0) +
+          (uniqueness_i[2*k+1] ? (HSumWidth + 3)'({stage_q[1].c2, 1'b0}) : '0);
+    end
+  end
+
+  // Stage 3, divider set-up and second partial sums
+  always_comb begin
+    stage_d[3] = stage_q[2];
+    stage_d[3].refine_quot = '0;
+    if (stage_q[2].refine_rem >= stage_q[2].den) begin
+      stage_d[3].refine_quot[RefineSteps] = 1'b1;
+      stage_d[3].refine_rem = '0;
+    end
+    stage_d[3].conf_rem  = stage_q[2].c1_zero ? '0 : stage_q[2].margin;
+    stage_d[3].conf_quot = '0;
+    for (int k = 0; k < 2; k++) begin
+      stage_d[3].partial_sum[k] = (HSumWidth + 5)'(stage_q[2].partial[2*k]) +
+          (HSumWidth + 5)'({stage_q[2].partial[2*k+1], 2'b00});
+    end
+  end
+
+  // Stages 4 to 11, one quotient bit each
+  for (genvar s = 4; s <= Stages; s++) begin : gen_step
+    localparam int unsigned RefineBit = (s < RefineStart + 1 + RefineSteps) ?
+        RefineSteps - (s - RefineStart) : 0;
+    localparam int unsigned ConfBit = (s < ConfStart + 1 + ConfSteps) ?
+        ConfSteps - (s - ConfStart) : 0;
+
+    always_comb begin
+      logic [DenWidth:0] refine_next;
+      logic [DenWidth:0] conf_next;
+      stage_d[s] = stage_q[s-1];
+
+      if (s < RefineStart + 1 + RefineSteps) begin
+        refine_next = divide_step(stage_q[s-1].refine_rem, stage_q[s-1].den);
+        stage_d[s].refine_rem = refine_next[DenWidth-1:0];
+        stage_d[s].refine_quot[RefineBit] = refine_next[DenWidth];
+      end
+
+      if (s < ConfStart + 1 + ConfSteps) begin
+        conf_next = divide_step(den_t'(stage_q[s-1].conf_rem), den_t'(stage_q[s-1].c2));
+        stage_d[s].conf_rem = conf_next[HSumWidth-1:0];
+        stage_d[s].conf_quot[ConfBit] = conf_next[DenWidth];
+      end
+
+      if (s == 4) begin
+        stage_d[s].product = ProductWidth'(stage_q[s-1].partial_sum[0]) +
+            ProductWidth'({stage_q[s-1].partial_sum[1], 4'b0000});
+      end
+
+      // 256 C1 > (256 - r) C2 is r C2 > 256 (C2 - C1)
+      if (s == 5) begin
+        stage_d[s].unique_fail = stage_q[s-1].c2_exists &&
+            (stage_q[s-1].product > {stage_q[s-1].margin, 8'h00});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q <= stage_d;
+  end
+
+  // Result
+  logic [15:0] conf_scaled;
+  logic [8:0] conf_quotient;
+  logic [3:0] delta;
+  logic [OutDispWidth-1:0] disp_base;
+  tmk_left_res_t res_d;
+  tmk_left_res_t res_q;
+  logic res_valid_q;
+
+  always_comb begin
+    conf_quotient = {stage_q[Stages].c1_zero, stage_q[Stages].conf_quot};
+    conf_scaled = 16'(conf_quotient) << conf_gain_i;
+    delta = 4'((6'(stage_q[Stages].refine_quot) + 6'd2) >> 2);
+    disp_base = OutDispWidth'({stage_q[Stages].d1, 4'b0000});
+
+    res_d = '0;
+    res_d.d1 = stage_q[Stages].d1;
+    res_d.x = stage_q[Stages].x;
+    res_d.y = stage_q[Stages].y;
+    res_d.frame_last = stage_q[Stages].frame_last;
+    res_d.invalid = stage_q[Stages].unique_fail || stage_q[Stages].inv_left;
+    if (!stage_q[Stages].refine) begin
+      res_d.disp = disp_base;
+    end else if (stage_q[Stages].negative) begin
+      res_d.disp = disp_base - OutDispWidth'(delta);
+    end else begin
+      res_d.disp = disp_base + OutDispWidth'(delta);
+    end
+    if (!stage_q[Stages].conf_valid) begin
+      res_d.conf = '0;
+    end else if (conf_scaled > 16'd255) begin
+      res_d.conf = 8'd255;
+    end else begin
+      res_d.conf = conf_scaled[7:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= valid_q[Stages];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    res_q <= res_d;
+  end
+
+  assign valid_o = res_valid_q;
+  assign res_o   = res_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[2] && stage_q[2].refine |-> stage_q[2].den != '0 &&
+      stage_q[2].refine_rem <= stage_q[2].den)
+  else $error("tmk_sel_finish: refinement operands out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[2] && stage_q[2].c2_exists |-> stage_q[2].c1 <= stage_q[2].c2)
+  else $error("tmk_sel_finish: second cost below the winner");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] |-> stage_q[1].c1 <= hsum_t'(HSumBound))
+  else $error("tmk_sel_finish: winner cost beyond its bound");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[Stages] && stage_q[Stages].refine |-> stage_q[Stages].refine_quot <= 6'd32)
+  else $error("tmk_sel_finish: refinement quotient beyond 32");
+`endif
+
+endmodule
