@@ -171,7 +171,7 @@ Column steps
 A step carries, for the 31 rows ``y-15`` to ``y+15`` (index ``j`` is row
 ``y - 15 + j``), the left and right census codes of column ``xc`` and the
 vertical weight codes. Rows outside the frame, and every row of a phantom step,
-have weight code 0.
+have weight code 0 and census codes 0.
 
 Each step also carries the side information of one output pixel. Step ``k`` in
 the sequence (counting phantoms) forms output pixel ``k - 15`` in raster order,
@@ -179,7 +179,8 @@ so the first 15 steps form no output (``out_valid`` low). For a valid output
 ``(out_x, out_y)`` the side carries the 31 horizontal weight codes for columns
 ``out_x - 15`` to ``out_x + 15`` (index ``i`` is column ``out_x - 15 + i``),
 zero for columns outside the frame, and the output pixel's ``inv_left`` and
-``inv_right``. ``frame_last`` marks the last step.
+``inv_right``. When ``out_valid`` is low these fields are zero. ``frame_last``
+marks the last step.
 
 Groups
 ------

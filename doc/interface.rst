@@ -514,10 +514,10 @@ sequence`_). Offsets are from the record base (0x200 or 0x240).
      - AW handshakes of the frame
    * - 0x18
      - ``REC_MISS_LEFT``
-     - Lines allocated by the left tile cache
+     - Lines fetched by the left tile cache
    * - 0x1C
      - ``REC_MISS_RIGHT``
-     - Lines allocated by the right tile cache
+     - Lines fetched by the right tile cache
    * - 0x20
      - ``REC_INVALID``
      - Output pixels written as 0xFFFF
