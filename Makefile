@@ -33,9 +33,11 @@ include $(wildcard dv/unit/*/unit.mk)
 include dv/model/model.mk
 -include dv/harness/harness.mk
 include $(wildcard formal/*/formal.mk)
+-include dv/coverage/coverage.mk
+-include syn/synth.mk
 include syn/pnr/pnr.mk
 
-.PHONY: all lint test elab format format-check mutants clean
+.PHONY: all lint test elab formal format format-check mutants clean
 
 all: lint test elab
 
@@ -75,6 +77,9 @@ format-check:
 
 mutants:
 	@tools/mutants_run.sh
+
+formal:
+	@tools/run_tests.sh $(TEST_JOBS) $(FORMAL_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Per-unit line and branch coverage from a merged Verilator coverage file."""
+
+import argparse
+import glob
+import os
+import re
+import sys
+from collections import defaultdict
+
+UNITS = ["tmk_regs", "tmk_rd", "tmk_mesh", "tmk_tcache", "tmk_remap", "tmk_lbuf", "tmk_cwgt", "tmk_vagg",
+         "tmk_hagg", "tmk_sel", "tmk_post"]
+ARM_KINDS = {"if", "elsif", "else", "case"}
+RUN_RESULT = re.compile(r"^(\S+)\s+(PASS|FAIL|KNOWN ISSUE|not run)")
+
+
+def parse_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                sys.exit(f"coverage: FAIL, {path}:{number} does not parse")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def span_lines(span, line):
+    """Source lines of a point from its S field, for example 92,100-101."""
+    lines = set()
+    for part in filter(None, span.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines or {line}
+
+
+def assertion_ranges(path):
+    """Line ranges inside `ifndef SYNTHESIS blocks, which hold only assertions and their helpers."""
+    ranges, start = [], None
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("`ifndef SYNTHESIS"):
+                start = number
+            elif text.startswith("`endif") and start is not None:
+                ranges.append((start, number))
+                start = None
+    return ranges
+
+
+def read_exclusions(path):
+    """Lines of the form file:first[-last] point-kind category: reason."""
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(all|block|if|elsif|else|case|cond_then|cond_else)\s+"
+                             r"(unreachable|unmeasured):\s+(\S.{15,})$", text)
+            if not match or not os.path.isfile(match.group(1)):
+                sys.exit(f"coverage: FAIL, exclusion {path}:{number} needs an existing file:line range, a point kind, "
+                         "a category and a reason")
+            first = int(match.group(2))
+            exclusions.append((match.group(1), first, int(match.group(3) or first), match.group(4), match.group(5)))
+    return exclusions
+
+
+def unit_of(hierarchy):
+    """Unit of a point from its instance path, for example tb.tmk_tb.u_top.u_tcache_left.u_tag."""
+    parts = hierarchy.split(".")
+    if "u_top" not in parts:
+        return None
+    below = parts[parts.index("u_top") + 1:]
+    return "tmk_" + re.sub(r"_(left|right)$", "", below[0][2:]) if below else "tmk_top"
+
+
+def ranges_of(lines):
+    runs = []
+    for line in sorted(lines):
+        if runs and line <= runs[-1][1] + 2:
+            runs[-1][1] = line
+        else:
+            runs.append([line, line])
+    return runs
+
+
+def check_cover_points(logs, run):
+    """The test plan's cover points, read from each test's cover line and log."""
+    totals, problems, most_reads = defaultdict(int), [], 0
+    fields = {"ar_stalls": r"stalls AR (\d+)", "aw_stalls": r"AW (\d+) W", "w_stalls": r" W (\d+);",
+              "interleaved": r"(\d+) interleaved", "reordered": r"(\d+) bursts completed ahead",
+              "w_before_aw": r"(\d+) W beats ahead", "page_splits": r"(\d+) bursts ending on a 4 KB",
+              "errors": r"(\d+) error responses"}
+    errors_by_test = {}
+    for name in run:
+        path = os.path.join(logs, name + ".log")
+        text = open(path, encoding="utf-8", errors="replace").read() if os.path.isfile(path) else ""
+        lines = [line for line in text.splitlines() if line.startswith("cover:")]
+        if len(lines) != 1:
+            problems.append(f"{name}: {len(lines)} cover lines in its log")
+            continue
+        for key, pattern in fields.items():
+            match = re.search(pattern, lines[0])
+            if not match:
+                problems.append(f"{name}: cover line has no {key}")
+                continue
+            totals[key] += int(match.group(1))
+        match = re.search(r"(\d+) reads outstanding at most", lines[0])
+        most_reads = max(most_reads, int(match.group(1)) if match else 0)
+        errors_by_test[name] = int(re.search(fields["errors"], lines[0]).group(1))
+        if name == "reset_port_mid_frame":
+            queued = [int(n) for n in re.findall(r"(?:reads outstanding|waiting for data|waiting for an AW|"
+                                                 r"responses queued): (\d+)", text)]
+            totals["reset_in_flight"] = sum(queued)
+    checks = [
+        ("AR, AW and W held by a low READY", min(totals["ar_stalls"], totals["aw_stalls"], totals["w_stalls"]) > 0),
+        ("R beats of two bursts interleaved", totals["interleaved"] > 0),
+        ("burst completing before an older one", totals["reordered"] > 0),
+        (f"reads outstanding at once (most {most_reads} of 16)", most_reads >= 2),
+        ("write burst ending on a 4 KB boundary inside a row", totals["page_splits"] > 0),
+        ("error response given in every err_* test",
+         bool([n for n in run if n.startswith("err_")]) and
+         all(errors_by_test.get(n, 0) > 0 for n in run if n.startswith("err_"))),
+        ("STATUS PENDING, HOLD and ABORTING observed, OVERRUN set (checked in regs_* tests)",
+         all(run.get(n) == "PASS" for n in ("regs_records_hold", "regs_overrun_pending", "regs_abort_cases"))),
+        ("reset with reads or writes in flight", totals["reset_in_flight"] > 0),
+    ]
+    print(f"\ncover points of the test plan (W beats ahead of their AW, printed only: {totals['w_before_aw']})")
+    for label, reached in checks:
+        print(f"  {'reached' if reached else 'MISSED '}  {label}")
+    for problem in problems:
+        print(f"  MISSING  {problem}")
+    return all(reached for _, reached in checks) and not problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--limit", type=float, required=True)
+    parser.add_argument("--tests", required=True, help="output of the test runner")
+    parser.add_argument("--parts", required=True, help="folder of the per-test coverage files")
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--uncovered", type=int, default=8, help="uncovered ranges printed per unit")
+    args = parser.parse_args()
+
+    for path in (args.data, args.exclude, args.tests):
+        if not os.path.isfile(path):
+            print(f"coverage: FAIL, {path} is missing")
+            return 1
+    run = {}
+    for text in open(args.tests, encoding="utf-8"):
+        match = RUN_RESULT.match(text)
+        if match:
+            run[match.group(1)] = match.group(2)
+    skipped = sorted(name for name, result in run.items() if result == "not run")
+    run = {name: result for name, result in run.items() if result != "not run"}
+    parts = glob.glob(os.path.join(args.parts, "*.dat"))
+    written = {os.path.basename(path).split(".")[0] for path in parts}
+    ok = bool(run) and set(run) <= written and not skipped
+    print(f"tests run: {len(run)}, not run: {len(skipped)}, coverage files: {len(parts)}")
+    for name in skipped:
+        print(f"  NOT RUN  {name} (a feature it needs is not in the feature list)")
+    for name in sorted(set(run) - written):
+        print(f"  MISSING  no coverage file for {name}")
+
+    exclusions = read_exclusions(args.exclude)
+    asserts = {}
+
+    def excluded(path, line, comment=None):
+        if path not in asserts:
+            asserts[path] = assertion_ranges(path)
+        if any(first <= line <= last for first, last in asserts[path]):
+            return "assertion"
+        for file, first, last, kind, category in exclusions:
+            if path == file and first <= line <= last and comment and kind in ("all", comment):
+                return category
+        return None
+
+    # Points are merged over the instances of a unit, so a statement counts as
+    # covered when any instance of its module reached it
+    arms = defaultdict(int)
+    lines = defaultdict(int)
+    dropped = defaultdict(int)
+    for point in parse_points(args.data):
+        path, line, unit = point.get("f", ""), int(point.get("l", 0)), unit_of(point.get("h", ""))
+        if not path.startswith("rtl/") or unit is None:
+            continue
+        kind, comment = point.get("page", "").split("/")[0], point.get("o", "")
+        reason = excluded(path, line, comment)
+        if reason:
+            dropped[reason] += 1
+            continue
+        if kind == "v_branch" or (kind == "v_line" and comment in ARM_KINDS):
+            arms[(unit, path, line, point.get("n", ""), comment)] += point["count"]
+        if kind == "v_line" and (comment == "block" or point.get("S")):
+            for number in span_lines(point.get("S", ""), line):
+                if not excluded(path, number):
+                    lines[(unit, path, number)] = max(lines[(unit, path, number)], point["count"])
+
+    print(f"\npoints excluded: {dropped['assertion']} in `ifndef SYNTHESIS assertion code, "
+          f"{dropped['unreachable']} unreachable and {dropped['unmeasured']} without a counter in the model, "
+          f"by {len(exclusions)} listed exclusions ({args.exclude})")
+    print(f"\n{'unit':<12} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}  result (limit {args.limit:g}%)")
+    gaps = defaultdict(lambda: defaultdict(set))
+    totals = [0, 0, 0, 0]
+    for unit in UNITS + ["tmk_top"]:
+        line_keys = [key for key in lines if key[0] == unit]
+        arm_keys = [key for key in arms if key[0] == unit]
+        hit_lines = sum(1 for key in line_keys if lines[key])
+        hit_arms = sum(1 for key in arm_keys if arms[key])
+        for key in line_keys:
+            if not lines[key]:
+                gaps[unit][key[1]].add(key[2])
+        for key in arm_keys:
+            if not arms[key]:
+                gaps[unit][key[1]].add(key[2])
+        if unit == "tmk_top" and not line_keys and not arm_keys:
+            continue
+        if not line_keys or not arm_keys:
+            print(f"{unit:<12} MISSING, no line or branch points")
+            ok = False
+            continue
+        line_pct, arm_pct = 100.0 * hit_lines / len(line_keys), 100.0 * hit_arms / len(arm_keys)
+        passed = line_pct >= args.limit and arm_pct >= args.limit
+        ok &= passed
+        totals = [totals[0] + hit_lines, totals[1] + len(line_keys), totals[2] + hit_arms, totals[3] + len(arm_keys)]
+        print(f"{unit:<12} {hit_lines:>7}/{len(line_keys):<7} {line_pct:6.1f} {hit_arms:>7}/{len(arm_keys):<7} "
+              f"{arm_pct:6.1f}  {'PASS' if passed else 'FAIL'}")
+    if totals[1] and totals[3]:
+        print(f"{'all':<12} {totals[0]:>7}/{totals[1]:<7} {100.0 * totals[0] / totals[1]:6.1f} "
+              f"{totals[2]:>7}/{totals[3]:<7} {100.0 * totals[2] / totals[3]:6.1f}")
+
+    print(f"\nlargest uncovered ranges per unit (uncovered lines and branch points, {args.uncovered} per unit)")
+    for unit in UNITS + ["tmk_top"]:
+        found = [(last - first + 1, path, first, last) for path, numbers in gaps[unit].items()
+                 for first, last in ranges_of(numbers)]
+        for size, path, first, last in sorted(found, key=lambda item: (-item[0], item[1], item[2]))[:args.uncovered]:
+            source = open(path, encoding="utf-8").read().splitlines()[first - 1].strip()
+            print(f"  {unit:<11} {path}:{first}-{last}  {source[:70]}")
+
+    ok &= check_cover_points(args.logs, run)
+    print(f"\ncoverage: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
