@@ -65,10 +65,10 @@ APB4 structs
 ``pstrb[3:0]``. ``tmk_apb_rsp_t`` holds ``pready``, ``prdata[31:0]`` and
 ``pslverr``.
 
-The register window is 4 KB. Every access completes with zero or one wait
-state. ``pready`` comes from a flop that is low in reset and high from the
-first clock edge after reset, so an access started in the first cycle after
-reset sees one wait state and then completes normally. ``pprot`` is ignored.
+The register window is 4 KB and every access completes without wait states.
+``pready`` comes from a flop that is low in reset and high from the first clock
+edge after reset, so a transfer whose setup phase falls in the first cycle
+after reset completes normally. ``pprot`` is ignored.
 ``pstrb`` selects the bytes written. A write with ``pstrb[0]`` low does not
 trigger the command bits of ``CTRL``, ``INT_STATUS`` or ``REC_ACK``. An access
 to an offset that is not in the register map completes with ``pslverr`` high,
@@ -874,6 +874,8 @@ Where requests meet
        free. No OVERRUN.
    * - START written in the cycle a pending start launches
      - The launched frame is the earlier start, the new START becomes pending
+   * - ABORT written in the cycle a pending start would launch
+     - The start is cancelled and no frame launches
    * - START and ABORT in one write
      - ABORT is applied and the START is ignored
    * - ABORT while idle
