@@ -1,0 +1,228 @@
+// Source tile cache of one camera
+//
+// A prefetching, non-blocking cache: the tag stage allocates the lines of each
+// sample far ahead of use and counts references, an in-order FIFO holds the
+// samples, and the data stage serves each sample once its lines are filled.
+// The left instance holds left luma and left chroma lines, the right instance
+// right luma. A frame start or abort drops every line and sample.
+module tmk_tcache
+  import tmk_pkg::*;
+#(
+    parameter tmk_cfg_t    Cfg       = TmkDefaultCfg,
+    parameter logic        Right     = 1'b0,
+    parameter int unsigned FifoDepth = Cfg.LeftFifoDepth
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  tmk_frame_cfg_t cfg_i,
+    input  logic           frame_start_i,
+    input  logic           frame_abort_i,
+    input  tmk_sample_t    sample_i,
+    input  logic           sample_valid_i,
+    output logic           sample_ready_o,
+    output tmk_rd_req_t    rd_req_o,
+    output logic           rd_req_valid_o,
+    input  logic           rd_req_ready_i,
+    input  tmk_rd_beat_t   rd_beat_i,
+    input  logic           rd_beat_valid_i,
+    output tmk_quad_t      quad_o,
+    output logic           quad_valid_o,
+    input  logic           quad_ready_i,
+    output logic           miss_o
+);
+
+  localparam int unsigned Banks = 4;
+  localparam int unsigned Lines = Cfg.CacheBytes / Cfg.LineBytes;
+  localparam int unsigned Ways = Cfg.CacheWays;
+  localparam int unsigned SetsPerBank = Lines / (Banks * Ways);
+  localparam int unsigned SetWidth = $clog2(SetsPerBank);
+  localparam int unsigned WayWidth = $clog2(Ways);
+  localparam int unsigned LineWidth = $clog2(Lines);
+  localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes);
+  localparam int unsigned ColWidth = CoordWidth + 1 - OffsetWidth;
+  localparam int unsigned InputDepth = 2;
+  localparam int unsigned MissQueueDepth = 4;
+
+  typedef struct packed {
+    logic                used;
+    logic [SetWidth-1:0] set;
+    logic [WayWidth-1:0] way;
+  } line_ref_t;
+
+  // One sample between the stages, lines indexed by bank {row parity, column parity}
+  typedef struct packed {
+    line_ref_t [Banks-1:0]  line;
+    logic                   row0_odd;
+    logic                   row1_odd;
+    logic                   col0_odd;
+    logic                   col1_odd;
+    logic [OffsetWidth-1:0] offset0;
+    logic [OffsetWidth-1:0] offset1;
+    logic                   chroma;
+    logic [FracWidth-1:0]   frac_x;
+    logic [FracWidth-1:0]   frac_y;
+    logic                   outside;
+  } entry_t;
+
+  typedef struct packed {
+    logic [LineWidth-1:0] line;
+    logic                 plane;
+    coord_t               row;
+    logic [ColWidth-1:0]  col;
+  } miss_t;
+
+  logic                                                 flush;
+
+  tmk_sample_t                                          input_sample;
+  logic                                                 input_empty;
+  logic                                                 input_full;
+  logic                                                 input_pop;
+
+  entry_t                                               tag_entry;
+  logic                                                 tag_entry_push;
+  miss_t       [               Banks-1:0]               tag_miss;
+  logic        [               Banks-1:0]               tag_miss_push;
+  logic        [               Banks-1:0]               miss_full;
+
+  entry_t                                               fifo_entry;
+  logic                                                 fifo_empty;
+  logic                                                 fifo_full;
+  logic                                                 fifo_pop;
+
+  logic        [               Lines-1:0]               filled;
+  logic        [               Banks-1:0]               release_valid;
+  logic        [               Banks-1:0][SetWidth-1:0] release_set;
+  logic        [               Banks-1:0][WayWidth-1:0] release_way;
+  logic                                                 fill_done;
+  logic        [           LineWidth-1:0]               fill_line;
+
+  // Occupancy of these two FIFOs is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(InputDepth+1)-1:0]               input_count;
+  logic        [ $clog2(FifoDepth+1)-1:0]               fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign flush = frame_start_i || frame_abort_i;
+
+  // Input skid buffer, so that ready comes from a flop
+  tmk_tcache_fifo #(
+      .Depth  (InputDepth),
+      .entry_t(tmk_sample_t)
+  ) u_input (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (sample_valid_i && !input_full),
+      .data_i (sample_i),
+      .pop_i  (input_pop),
+      .data_o (input_sample),
+      .empty_o(input_empty),
+      .full_o (input_full),
+      .count_o(input_count)
+  );
+
+  assign sample_ready_o = !input_full;
+
+  tmk_tcache_tag #(
+      .Cfg      (Cfg),
+      .Right    (Right),
+      .FifoDepth(FifoDepth),
+      .entry_t  (entry_t),
+      .miss_t   (miss_t)
+  ) u_tag (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .sample_i       (input_sample),
+      .sample_valid_i (!input_empty),
+      .sample_pop_o   (input_pop),
+      .entry_o        (tag_entry),
+      .entry_push_o   (tag_entry_push),
+      .entry_full_i   (fifo_full),
+      .miss_o         (tag_miss),
+      .miss_push_o    (tag_miss_push),
+      .miss_full_i    (miss_full),
+      .release_valid_i(release_valid),
+      .release_set_i  (release_set),
+      .release_way_i  (release_way),
+      .fill_done_i    (fill_done),
+      .fill_line_i    (fill_line),
+      .filled_o       (filled)
+  );
+
+  tmk_tcache_miss #(
+      .Cfg       (Cfg),
+      .Right     (Right),
+      .QueueDepth(MissQueueDepth),
+      .miss_t    (miss_t)
+  ) u_miss (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .flush_i       (flush),
+      .miss_i        (tag_miss),
+      .miss_push_i   (tag_miss_push),
+      .miss_full_o   (miss_full),
+      .rd_req_o      (rd_req_o),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .miss_o        (miss_o)
+  );
+
+  // Samples in order between the stages
+  tmk_tcache_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(entry_t)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (tag_entry_push),
+      .data_i (tag_entry),
+      .pop_i  (fifo_pop),
+      .data_o (fifo_entry),
+      .empty_o(fifo_empty),
+      .full_o (fifo_full),
+      .count_o(fifo_count)
+  );
+
+  tmk_tcache_data #(
+      .Cfg    (Cfg),
+      .entry_t(entry_t)
+  ) u_data (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .entry_i        (fifo_entry),
+      .entry_valid_i  (!fifo_empty),
+      .entry_pop_o    (fifo_pop),
+      .filled_i       (filled),
+      .release_valid_o(release_valid),
+      .release_set_o  (release_set),
+      .release_way_o  (release_way),
+      .rd_beat_i      (rd_beat_i),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .fill_done_o    (fill_done),
+      .fill_line_o    (fill_line),
+      .quad_o         (quad_o),
+      .quad_valid_o   (quad_valid_o),
+      .quad_ready_i   (quad_ready_i)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Sample and quad handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sample_valid_i && !sample_ready_o && !flush |=>
+      flush || (sample_valid_i && $stable(
+      sample_i
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_abort_i |-> !quad_valid_o && !rd_req_valid_o);
+
+  // Sample FIFO bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_entry_push |-> !fifo_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> !fifo_empty);
+`endif
+
+endmodule
