@@ -143,6 +143,14 @@ module tmk_mesh
   )))
   else $error("tmk_mesh: right sample dropped or changed before ready");
 
+  // Round robin once a request is accepted
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (&req_valid) && rd_req_ready_i && !frame_abort_i |=>
+                   !(&req_valid) || frame_abort_i || (grant != $past(
+      grant
+  )))
+  else $error("tmk_mesh: one camera granted twice while the other waits");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    frame_abort_i |-> !rd_req_valid_o && !sample_left_valid_o && !sample_right_valid_o)
   else $error("tmk_mesh: valid output while aborting");

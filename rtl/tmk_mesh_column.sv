@@ -308,7 +308,7 @@ module tmk_mesh_column
   else $error("tmk_mesh_column: row buffer overwritten while in use");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active_q && !clear |-> (node_q <= last_node) && (row_q <= last_row))
+                   active_q && !clear |-> (node_q <= last_node) && (row_q < height_i))
   else $error("tmk_mesh_column: position beyond the frame");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_o |-> !write_i)
