@@ -1,0 +1,293 @@
+// Vertical and horizontal weight codes of each column step
+//
+// Every aggregation column gives the 31 vertical weight codes between its
+// centre row and each row. Its centre pixel also enters a 31-step window,
+// whose middle entry is the output pixel of the step, and the horizontal codes
+// are taken between that pixel and every entry of its own row. Each entry
+// carries its row, so entries of the neighbouring row, phantoms and the empty
+// entries at the frame start weigh 0.
+module tmk_cwgt_weight
+  import tmk_pkg::*;
+#(
+    parameter tmk_cfg_t Cfg = TmkDefaultCfg
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    // Only the weight shift and table are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tmk_frame_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           frame_start_i,
+    input  logic           frame_abort_i,
+    input  tmk_agg_col_t   col_i,
+    input  logic           col_valid_i,
+    output logic           col_ready_o,
+    output tmk_col_pkt_t   pkt_o,
+    output logic           pkt_valid_o,
+    input  logic           pkt_ready_i
+);
+
+  localparam int unsigned Size = WindowSize;
+  localparam int unsigned Half = HalfWindowSize;
+  localparam int unsigned SumWidth = 10;
+  localparam int unsigned TableIndexWidth = $clog2(WeightTableSize);
+
+  typedef logic [SumWidth-1:0] sum_t;
+
+  typedef struct packed {
+    logic [7:0] y;
+    logic [7:0] u;
+    logic [7:0] v;
+  } colour_t;
+
+  typedef struct packed {
+    colour_t colour;
+    logic    inv_left;
+    logic    inv_right;
+    coord_t  x;
+    coord_t  y;
+    logic    phantom;
+  } entry_t;
+
+  // Stage 1: column and centre-row window
+  tmk_agg_col_t            column_q;
+  logic                    column_valid_q;
+  entry_t       [Size-1:0] entry_q;
+  logic         [Size-1:0] entry_valid_q;
+  entry_t                  new_entry;
+
+  // Stage 2: colour distances
+  sum_t         [Size-1:0] vertical_sum_q;
+  sum_t         [Size-1:0] horizontal_sum_q;
+  logic         [Size-1:0] vertical_mask_q;
+  logic         [Size-1:0] horizontal_mask_q;
+  code_t        [Size-1:0] code_left_q;
+  code_t        [Size-1:0] code_right_q;
+  coord_t                  xc_q;
+  coord_t                  y_q;
+  logic                    phantom_q;
+  logic                    frame_last_q;
+  logic                    out_valid_q;
+  coord_t                  out_x_q;
+  coord_t                  out_y_q;
+  logic                    out_inv_left_q;
+  logic                    out_inv_right_q;
+  logic                    sums_valid_q;
+
+  // Stage 3: packet
+  tmk_col_pkt_t            pkt_q;
+  logic                    pkt_valid_q;
+
+  logic                    enable;
+  logic                    accept;
+
+  assign enable      = !pkt_valid_q || pkt_ready_i;
+  assign col_ready_o = enable;
+  assign accept      = col_valid_i && enable;
+
+  function automatic logic [7:0] absolute_difference(logic [7:0] a, logic [7:0] b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  function automatic sum_t colour_distance(colour_t a, colour_t b);
+    return sum_t'(absolute_difference(a.y, b.y)) + sum_t'(absolute_difference(a.u, b.u)) +
+        sum_t'(absolute_difference(a.v, b.v));
+  endfunction
+
+  function automatic wcode_t weight_code(sum_t sum, logic [2:0] shift,
+                                         wcode_t [WeightTableSize-1:0] table_codes);
+    sum_t distance;
+    distance = sum >> shift;
+    if (distance < sum_t'(WeightTableSize)) begin
+      return table_codes[TableIndexWidth'(distance)];
+    end
+    return '0;
+  endfunction
+
+  function automatic colour_t word_colour(logic [7:0] y, logic [7:0] u, logic [7:0] v);
+    colour_t colour;
+    colour.y = y;
+    colour.u = u;
+    colour.v = v;
+    return colour;
+  endfunction
+
+  // Stage 1
+  always_comb begin
+    new_entry.colour =
+        word_colour(col_i.word[Half].y_left, col_i.word[Half].u_left, col_i.word[Half].v_left);
+    new_entry.inv_left = col_i.word[Half].inv_left;
+    new_entry.inv_right = col_i.word[Half].inv_right;
+    new_entry.x = col_i.xc;
+    new_entry.y = col_i.y;
+    new_entry.phantom = col_i.phantom;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      column_q <= col_i;
+      for (int i = 0; i < Size - 1; i++) begin
+        entry_q[i] <= entry_q[i+1];
+      end
+      entry_q[Size-1] <= new_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_valid_q <= 1'b0;
+      entry_valid_q  <= '0;
+    end else if (frame_start_i || frame_abort_i) begin
+      column_valid_q <= 1'b0;
+      entry_valid_q  <= '0;
+    end else if (accept) begin
+      column_valid_q <= 1'b1;
+      entry_valid_q  <= {1'b1, entry_valid_q[Size-1:1]};
+    end else if (enable) begin
+      column_valid_q <= 1'b0;
+    end
+  end
+
+  // Stage 2
+  always_ff @(posedge clk_i) begin
+    if (enable) begin
+      for (int j = 0; j < Size; j++) begin
+        vertical_mask_q[j] <= column_q.row_valid[j] && !column_q.phantom;
+        vertical_sum_q[j] <= colour_distance(
+            word_colour(
+                column_q.word[Half].y_left, column_q.word[Half].u_left, column_q.word[Half].v_left
+            ),
+            word_colour(
+                column_q.word[j].y_left, column_q.word[j].u_left, column_q.word[j].v_left)
+        );
+        code_left_q[j] <= (column_q.row_valid[j] && !column_q.phantom) ?
+            column_q.word[j].code_left : '0;
+        code_right_q[j] <= (column_q.row_valid[j] && !column_q.phantom) ?
+            column_q.word[j].code_right : '0;
+      end
+      for (int i = 0; i < Size; i++) begin
+        horizontal_mask_q[i] <= entry_valid_q[Half] && entry_valid_q[i] && !entry_q[i].phantom &&
+            (entry_q[i].y == entry_q[Half].y);
+        horizontal_sum_q[i] <= colour_distance(entry_q[Half].colour, entry_q[i].colour);
+      end
+      xc_q            <= column_q.xc;
+      y_q             <= column_q.y;
+      phantom_q       <= column_q.phantom;
+      frame_last_q    <= column_q.frame_last;
+      out_valid_q     <= entry_valid_q[Half];
+      out_x_q         <= entry_valid_q[Half] ? entry_q[Half].x : '0;
+      out_y_q         <= entry_valid_q[Half] ? entry_q[Half].y : '0;
+      out_inv_left_q  <= entry_valid_q[Half] && entry_q[Half].inv_left;
+      out_inv_right_q <= entry_valid_q[Half] && entry_q[Half].inv_right;
+    end
+  end
+
+  // Stage 3
+  always_ff @(posedge clk_i) begin
+    if (enable) begin
+      for (int j = 0; j < Size; j++) begin
+        pkt_q.wv[j] <= vertical_mask_q[j] ? weight_code(
+            vertical_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table
+        ) : '0;
+        pkt_q.side.wh[j] <= horizontal_mask_q[j] ? weight_code(
+            horizontal_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table
+        ) : '0;
+      end
+      pkt_q.code_left       <= code_left_q;
+      pkt_q.code_right      <= code_right_q;
+      pkt_q.xc              <= xc_q;
+      pkt_q.y               <= y_q;
+      pkt_q.phantom         <= phantom_q;
+      pkt_q.side.out_x      <= out_x_q;
+      pkt_q.side.out_y      <= out_y_q;
+      pkt_q.side.out_valid  <= out_valid_q;
+      pkt_q.side.inv_left   <= out_inv_left_q;
+      pkt_q.side.inv_right  <= out_inv_right_q;
+      pkt_q.side.frame_last <= frame_last_q;
+    end
+  end
+
+  // Stage valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sums_valid_q <= 1'b0;
+      pkt_valid_q  <= 1'b0;
+    end else if (frame_start_i || frame_abort_i) begin
+      sums_valid_q <= 1'b0;
+      pkt_valid_q  <= 1'b0;
+    end else if (enable) begin
+      sums_valid_q <= column_valid_q;
+      pkt_valid_q  <= sums_valid_q;
+    end
+  end
+
+  assign pkt_o       = pkt_q;
+  assign pkt_valid_o = pkt_valid_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.Window == WindowSize)
+    else $fatal(1, "tmk_cwgt_weight: window differs from the package");
+  end
+
+  // Colour distance sums stay within three full-scale differences
+  localparam sum_t SumBound = sum_t'(3 * 255);
+
+  for (genvar j = 0; j < Size; j++) begin : gen_sum_bound
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sums_valid_q |-> (vertical_sum_q[j] <= SumBound) &&
+                     (horizontal_sum_q[j] <= SumBound))
+    else $error("tmk_cwgt_weight: distance sum beyond its bound");
+  end
+
+  coord_t expect_x_q;
+  coord_t expect_y_q;
+
+  // Steps arrive in raster order, then the phantoms on the last row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_x_q <= '0;
+      expect_y_q <= '0;
+    end else if (frame_start_i || frame_abort_i) begin
+      expect_x_q <= '0;
+      expect_y_q <= '0;
+    end else if (accept) begin
+      if (!col_i.phantom && (col_i.xc == cfg_i.width - 1'b1) &&
+          (col_i.y != cfg_i.height - 1'b1)) begin
+        expect_x_q <= '0;
+        expect_y_q <= expect_y_q + 1'b1;
+      end else begin
+        expect_x_q <= expect_x_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept |-> (col_i.xc == expect_x_q) && (col_i.y == expect_y_q))
+  else $error("tmk_cwgt_weight: step (%0d, %0d) out of order", col_i.xc, col_i.y);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept |-> col_i.phantom == (col_i.xc >= cfg_i.width))
+  else $error("tmk_cwgt_weight: phantom flag off the frame end");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && col_i.frame_last |->
+                   col_i.xc == cfg_i.width + coord_t'(HalfWindowSize) - 1'b1)
+  else $error("tmk_cwgt_weight: frame end at the wrong step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_valid_o && pkt_o.side.out_valid |->
+                   (pkt_o.side.out_x < cfg_i.width) && (pkt_o.side.out_y < cfg_i.height))
+  else $error("tmk_cwgt_weight: output pixel outside the frame");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (col_valid_i && !col_ready_o |=> frame_abort_i || (col_valid_i && $stable(
+      col_i
+  ))))
+  else $error("tmk_cwgt_weight: column changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pkt_valid_o && !pkt_ready_i && !frame_abort_i |=>
+                    pkt_valid_o && $stable(
+      pkt_o
+  )))
+  else $error("tmk_cwgt_weight: packet changed while stalled");
+`endif
+
+endmodule
