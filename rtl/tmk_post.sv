@@ -2,7 +2,7 @@
 //
 // Left results pass the left-right check and the 3x3 median, and each output
 // pixel goes to the packers of both planes. A burst is offered to AW only once
-// all its beats are queued, and its W beats follow the AW handshake in order.
+// all its beats are queued, so its W beats go out in AW order from that cycle.
 // An abort stops new AWs, while every burst already raised or issued still
 // sends all its beats.
 module tmk_post
@@ -198,7 +198,6 @@ module tmk_post
   logic aw_valid_q;
   addr_t aw_addr_q;
   logic [BeatWidth-1:0] aw_len_q;
-  logic aw_plane_q;
   logic last_plane_q;
   logic aw_load;
   logic pick;
@@ -227,9 +226,8 @@ module tmk_post
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      aw_addr_q  <= burst_addr[pick];
-      aw_len_q   <= burst_len[pick];
-      aw_plane_q <= pick;
+      aw_addr_q <= burst_addr[pick];
+      aw_len_q  <= burst_len[pick];
     end
   end
 
@@ -266,7 +264,7 @@ module tmk_post
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .push_i (aw_handshake),
+      .push_i (aw_load),
       .data_i (order_in),
       .full_o (order_full),
       .count_o(order_count),
@@ -275,7 +273,9 @@ module tmk_post
       .data_o (order_head)
   );
 
-  assign order_in = '{plane: aw_plane_q, len: aw_len_q};
+  // Queued when the AW is loaded, because a subordinate may wait for WVALID
+  // before it raises AWREADY
+  assign order_in = '{plane: pick, len: burst_len[pick]};
   assign w_last = beat_count_q == order_head.len;
   assign w_handshake = order_valid && axi_w_ready_i;
   assign beat_pop[DispPlane] = w_handshake && (order_head.plane == 1'(DispPlane));
@@ -414,11 +414,29 @@ module tmk_post
   else $error("tmk_post: new AW during an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_handshake |-> beat_count_q <= order_head.len && (w_last == (beat_count_q == order_head.len)))
+      w_handshake |-> beat_count_q <= order_head.len)
   else $error("tmk_post: W beats beyond the AW length");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_w_valid_o |-> order_count != '0)
-  else $error("tmk_post: W beat without an issued AW");
+  // Beats owed by every AW raised, against the W beats sent
+  localparam int unsigned OwedWidth = $clog2(OrderDepth * (2 ** BeatWidth) + 1);
+
+  logic [OwedWidth-1:0] beats_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_owed_q <= '0;
+    end else begin
+      beats_owed_q <= beats_owed_q + (aw_load ? OwedWidth'(burst_len[pick]) + 1'b1 : '0) -
+          OwedWidth'(w_handshake);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_w_valid_o == (beats_owed_q != '0))
+  else $error("tmk_post: W beats do not match the AWs raised");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beats_owed_q <= OwedWidth'(OrderDepth * (2 ** BeatWidth)))
+  else $error("tmk_post: more W beats owed than the order queue holds");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_handshake |-> outstanding_q != '0 || aw_handshake)

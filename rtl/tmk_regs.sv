@@ -334,7 +334,7 @@ module tmk_regs
   end
 
   assign active       = state_q != StIdle;
-  assign launch       = state_q == StIdle && pending_q && !full_q[seq_q[0]];
+  assign launch       = state_q == StIdle && pending_q && !full_q[seq_q[0]] && !abort_command;
   assign launch_ok    = check_fail == '0;
   assign record_index = frame_seq_q[0];
 
@@ -596,8 +596,8 @@ module tmk_regs
   else $error("tmk_regs: penable without psel");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {StIdle, StRun, StAbort, StEnd})
-  else $error("tmk_regs: illegal state");
+    abort_command |=> !pending_q && !frame_start_o && state_q != StEnd)
+  else $error("tmk_regs: frame launched after an abort");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     frame_start_o |-> state_q == StRun && $past(

@@ -84,6 +84,7 @@ module tb_post;
   byte unsigned memory[int unsigned];
   int unsigned writes[int unsigned];
   tmk_axi_aw_t aw_queue[$];
+  tmk_axi_w_t w_queue[$];
   int b_delay[$];
   int beat_in_burst;
   int aw_count;
@@ -98,6 +99,15 @@ module tb_post;
   int ready_percent;
   int aw_force = 0;
   int b_error_at;
+
+  // AWREADY rule: 0 independent of W, 1 once the burst's WVALID was seen,
+  // 2 once the burst's last W beat was taken. The counts change only on
+  // nonblocking updates, so AWREADY never moves inside a clock edge.
+  int aw_wait = 0;
+  logic aw_ready_random;
+  int aw_taken;
+  int w_bursts_ended;
+  bit w_burst_open;
 
   int left_sent;
   int right_sent;
@@ -249,9 +259,17 @@ module tb_post;
   end
 
   // AXI write memory
+  always_comb begin
+    case (aw_wait)
+      1: aw_ready = aw_ready_random && aw_taken < w_bursts_ended + int'(w_burst_open || w_valid);
+      2: aw_ready = aw_ready_random && aw_taken < w_bursts_ended;
+      default: aw_ready = aw_ready_random;
+    endcase
+  end
+
   always @(posedge clk) begin
-    aw_ready <= (aw_force == 0) ? $urandom_range(99, 0) < ready_percent : aw_force == 2;
-    w_ready  <= $urandom_range(99, 0) < ready_percent;
+    aw_ready_random <= (aw_force == 0) ? $urandom_range(99, 0) < ready_percent : aw_force == 2;
+    w_ready <= $urandom_range(99, 0) < ready_percent;
     if (frame_start) begin
       burst_count   <= 0;
       invalid_count <= 0;
@@ -267,6 +285,7 @@ module tb_post;
       int plane;
       aw_queue.push_back(aw);
       aw_count <= aw_count + 1;
+      aw_taken <= aw_taken + 1;
       if (aw.id != 0 || aw.size != AxiSize16 || aw.burst != AxiBurstIncr ||
           aw.cache != AxiCacheModifiable || aw.lock || aw.prot != 0 || aw.qos != 0 ||
           aw.region != 0 || aw.len > 15 || aw.addr[3:0] != 0) begin
@@ -287,33 +306,43 @@ module tb_post;
     end
 
     if (w_valid && w_ready) begin
-      tmk_axi_aw_t head;
-      if (aw_queue.size() == 0) begin
-        $error("W beat before its AW");
+      if (w.strb != '1) begin
+        $error("W strobes not all set");
         errors++;
+      end
+      w_queue.push_back(w);
+      if (w.last) begin
+        w_bursts_ended <= w_bursts_ended + 1;
+        w_burst_open   <= 1'b0;
       end else begin
-        head = aw_queue[0];
-        if (w.strb != '1) begin
-          $error("W strobes not all set");
-          errors++;
-        end
-        if (w.last != (beat_in_burst == int'(head.len))) begin
-          $error("W last at beat %0d of len %0d", beat_in_burst, head.len);
-          errors++;
-        end
-        for (int k = 0; k < 16; k++) begin
-          int unsigned address;
-          address = head.addr + 16 * beat_in_burst + k;
-          memory[address] = w.data[8*k+:8];
-          writes[address] = writes.exists(address) ? writes[address] + 1 : 1;
-        end
-        if (w.last) begin
-          void'(aw_queue.pop_front());
-          b_delay.push_back(int'(cycle) + $urandom_range(30, 1));
-          beat_in_burst <= 0;
-        end else begin
-          beat_in_burst <= beat_in_burst + 1;
-        end
+        w_burst_open <= 1'b1;
+      end
+    end else if (w_valid) begin
+      w_burst_open <= 1'b1;
+    end
+
+    // W beats may arrive before their AW, so they are written once both are here
+    while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+      tmk_axi_aw_t head;
+      tmk_axi_w_t  data_beat;
+      head = aw_queue[0];
+      data_beat = w_queue.pop_front();
+      if (data_beat.last != (beat_in_burst == int'(head.len))) begin
+        $error("W last at beat %0d of len %0d", beat_in_burst, head.len);
+        errors++;
+      end
+      for (int k = 0; k < 16; k++) begin
+        int unsigned address;
+        address = head.addr + 16 * beat_in_burst + k;
+        memory[address] = data_beat.data[8*k+:8];
+        writes[address] = writes.exists(address) ? writes[address] + 1 : 1;
+      end
+      if (data_beat.last) begin
+        void'(aw_queue.pop_front());
+        b_delay.push_back(int'(cycle) + $urandom_range(30, 1));
+        beat_in_burst = 0;
+      end else begin
+        beat_in_burst++;
       end
     end
 
@@ -332,9 +361,13 @@ module tb_post;
     // The port is reset with the block, so transactions in flight are dropped
     if (!rst_n) begin
       aw_queue.delete();
+      w_queue.delete();
       b_delay.delete();
       b_valid <= 1'b0;
-      beat_in_burst <= 0;
+      beat_in_burst = 0;
+      aw_taken <= 0;
+      w_bursts_ended <= 0;
+      w_burst_open <= 1'b0;
     end
   end
 
@@ -462,7 +495,7 @@ module tb_post;
       $error("%s: frame_done pulsed %0d times", name, done_count - done_before);
       errors++;
     end
-    if (!idle || aw_queue.size() != 0 || b_delay.size() != 0) begin
+    if (!idle || aw_queue.size() != 0 || w_queue.size() != 0 || b_delay.size() != 0) begin
       $error("%s: not idle after frame_done", name);
       errors++;
     end
@@ -491,7 +524,8 @@ module tb_post;
     driving <= 1'b0;
     @(posedge clk);
     start_cycle = cycle;
-    while (!(idle && aw_queue.size() == 0 && b_delay.size() == 0 && !b_valid)) begin
+    while (!(idle && aw_queue.size() == 0 && w_queue.size() == 0 && b_delay.size() == 0 &&
+             !b_valid)) begin
       bit was_valid;
       was_valid = aw_valid;
       @(posedge clk);
@@ -537,7 +571,8 @@ module tb_post;
     aw_force <= 0;
     @(posedge clk);
     start_cycle = cycle;
-    while (!(idle && aw_queue.size() == 0 && b_delay.size() == 0 && !b_valid)) begin
+    while (!(idle && aw_queue.size() == 0 && w_queue.size() == 0 && b_delay.size() == 0 &&
+             !b_valid)) begin
       @(posedge clk);
       if (aw_valid) begin
         $error("%s: AW raised during the abort", name);
@@ -603,7 +638,7 @@ module tb_post;
     right_valid = 1'b0;
     b_valid = 1'b0;
     b = '0;
-    aw_ready = 1'b0;
+    aw_ready_random = 1'b0;
     w_ready = 1'b0;
     errors = 0;
     aw_count = 0;
@@ -632,6 +667,17 @@ module tb_post;
     run_frame("after_reset", 96, 16, 96, 1'b1, 2, 1'b1, 70, 90);
     run_frame("after_abort", 80, 16, 48, 1'b1, 1, 1'b1, 60, 90);
     run_error("write_error");
+
+    // Subordinates that wait for the burst's W beats before AWREADY
+    aw_wait = 1;
+    run_frame("aw_after_wvalid", 160, 16, 64, 1'b1, 1, 1'b1, 70, 90);
+    for (int k = 0; k < 6; k++) run_abort($sformatf("abort_aw_after_wvalid_%0d", k), 300 + 213 * k);
+    aw_wait = 2;
+    run_frame("aw_after_wlast", 96, 16, 64, 1'b1, 2, 1'b1, 60, 90);
+    run_frame("aw_after_wlast_fast", 160, 16, 128, 1'b1, 1, 1'b1, 100, 100);
+    for (int k = 0; k < 6; k++) run_abort($sformatf("abort_aw_after_wlast_%0d", k), 300 + 213 * k);
+    aw_wait = 0;
+    run_frame("aw_independent_again", 64, 16, 32, 1'b0, 0, 1'b1, 50, 80);
 
     if (errors != 0) begin
       $display("tb_post: FAIL, %0d errors", errors);

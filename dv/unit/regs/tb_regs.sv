@@ -724,6 +724,32 @@ module tb_regs;
     check_reg(12'h014, 32'h3);
     check_record(1, 13, 0, 0);
     ack_all();
+
+    // ABORT in the cycle a pending start would launch: the start is cancelled
+    pulses = start_pulses;
+    write_reg(12'h004, 32'h1);
+    expect_start("frame 14", pulses);
+    write_reg(12'h004, 32'h1);
+    check_reg(12'h008, 32'h5);
+    fork
+      write_reg(12'h004, 32'h2);
+      begin
+        @(posedge clk);
+        #1;
+        frame_done = 1'b1;
+        @(posedge clk);
+        #1;
+        frame_done = 1'b0;
+      end
+    join
+    wait_cycles(4);
+    expect_equal("start pulses after ABORT in the launch cycle", start_pulses, pulses + 1);
+    expect_equal("frame_abort after ABORT in the launch cycle", 32'(frame_abort), 0);
+    check_reg(12'h008, 32'h8);
+    check_reg(12'h018, 32'd15);
+    check_record(0, 14, 0, 0);
+    check_reg(12'h00C, 32'h1);
+    ack_all();
   endtask
 
   // Every configuration check, one failure at a time and one pair
