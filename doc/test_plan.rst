@@ -1,0 +1,339 @@
+=============================
+Temuka-SDE top-level test plan
+=============================
+
+The top-level tests run ``tmk_top`` in Verilator inside ``dv/harness/tmk_tb.sv``,
+a wrapper that gives the packed APB and AXI structs flat ports. A C++ harness
+drives the APB port, serves the AXI port from a memory model, checks every
+transfer on both ports, and compares the output planes with the fixed-point
+reference model in ``dv/model``. Expected values come only from that model and
+from the interface specification, never from the RTL. The RTL has no test taps,
+so everything below is observed at the ports and in memory.
+
+Every test renders its own scenes with the model's renderer, stores the source
+planes and meshes in memory, programs the registers, writes ``CTRL.START`` and
+waits for ``irq_o`` (``INT_ENABLE.DONE`` is set in every frame test). It then
+reads the frame record, acknowledges it as a driver must, and checks memory.
+The design starts from random state (``--x-initial unique``, the random reset
+value mode and a seed derived from the test seed) with assertions on. The first
+APB access of every test is a read of ``ID`` in the first cycle after reset.
+
+Running the tests
+=================
+
+``make test-top`` builds the harness once into ``build/harness`` and runs
+``dv/tests/list``. Each line names a test, the features it needs and its
+options. A test runs only when every feature it names is listed in
+``dv/tests/features.txt``. Otherwise it is reported as ``not run: feature X not
+built``, never as a pass. A test listed in ``dv/tests/known_issues.txt`` still
+runs and is reported, but its failure does not fail the target. The log of each
+test is in ``build/harness/logs``. ``make full-frame`` runs one 1280 by 800
+frame outside CI.
+
+One test can be run by hand, for example::
+
+    build/harness/tmk_harness --name try --width 64 --height 48 --ndisp 32 \
+        --scene steps --memory random --seed 5 --set POST_CTRL=0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--scenario``
+     - ``frame`` (default), ``errors``, ``reset``, ``regs``, ``config``, ``abort``, ``overrun``, ``records``
+   * - ``--width``, ``--height``, ``--ndisp``
+     - Frame size and disparity levels, also the renderer's disparity range
+   * - ``--scene``
+     - Scene kind, or a comma list with one kind per frame
+   * - ``--left-mesh``, ``--right-mesh``, ``--shift``
+     - Mesh kind per camera and the vertical mesh's shift in rows
+   * - ``--memory``
+     - ``ideal``, ``random`` or ``fixed`` (see below)
+   * - ``--layout``
+     - ``plain`` (smallest strides), ``padded`` (strides 64 to 256 bytes longer) or ``page`` (padded, every base 64 to 192 bytes below a 4 KB boundary)
+   * - ``--frames``, ``--back-to-back``, ``--vary``, ``--randomize``
+     - Number of frames, the next START written while a frame runs, a new size, range and scene for each frame, or everything drawn from the seed
+   * - ``--error``
+     - ``rd`` or ``wr``, ``slverr`` or ``decerr``, on the first burst touching row ``H/2`` of the left luma or disparity plane, or ``:row=R`` or ``:burst=N`` (the N-th burst of that direction)
+   * - ``--pending``
+     - With ``--error``, the next frame's START is pending when the error hits
+   * - ``--reset-order``
+     - ``port`` or ``abort`` for the reset scenario
+   * - ``--set``
+     - A register value (``POST_CTRL=2``), or ``CENSUS=random`` and ``WEIGHTS=random``
+   * - ``--compare``
+     - ``all`` (disparity, validity and confidence), ``disp`` (disparity and validity) or ``none``
+   * - ``--limit``, ``--accuracy``, ``--refine-check``
+     - Throughput limit in cycles per pixel, the accuracy target, the refinement target
+   * - ``--seed``, ``--timeout``
+     - Test seed, and a cycle limit replacing the default per frame
+
+Memory model
+============
+
+The memory is a sparse byte array. A byte that was never written reads as a
+hash of its address, so the padding beyond a row and the bytes after the last
+mesh node are never zero by chance. The AXI side serves any number of read IDs
+and queues writes in AW order, matching W beats that arrive before their AW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Latency per burst
+     - READY
+     - R and B
+   * - ``ideal``
+     - 1 cycle
+     - always high
+     - oldest burst first, no gaps
+   * - ``random``
+     - uniform 1 to 160 cycles
+     - each READY low with probability 0.3
+     - random ready burst per beat (reordering and interleaving across IDs), gaps with probability 0.2
+   * - ``fixed``
+     - 100 cycles
+     - each READY low with probability 0.25
+     - oldest burst first, no interleaving
+
+Errors are injected by address range or by burst count, once per rule. A read
+error is given on every beat of the burst, a write error on its B response. The
+port reset drops every transaction in flight. Every READY is high in the first
+cycle after a port reset.
+
+Checks in every test
+====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - VALID held and payload stable until READY on AR, AW and W
+     - harness and SVA in ``tmk_tb``
+   * - ``r_ready`` and ``b_ready`` high from the first edge after reset, and every valid, ready, ``pready`` and ``irq_o`` low in reset
+     - harness and SVA
+   * - INCR bursts of 16-byte beats, 16-byte aligned, no 4 KB crossing, ``cache`` 3 and the other attributes 0
+     - harness and SVA
+   * - At most one outstanding read burst per ID, IDs 0 to 15, writes on ID 0
+     - harness
+   * - Source reads are single 64-byte lines inside a source row window (row start to row start + roundup64(W)), and mesh reads lie inside a node row window of ``ceil((W/2 + 8)/16)`` beats
+     - harness
+   * - Every write burst lies inside one row's bytes of an output plane, at or beyond the plane's raster position
+     - harness
+   * - W strobes all set, W count equal to AW len + 1, WLAST on the last beat only
+     - harness and SVA
+   * - Every output byte written exactly once per good frame, nothing written twice in an aborted one
+     - harness, at the frame end
+   * - Every APB access completes without wait states
+     - harness
+   * - No hang within a per-frame cycle limit or 100,000 cycles without an AXI handshake. On a hang the queues and the block's status are printed
+     - harness
+   * - Record sequence number, cause and configuration errors, and ``INT_STATUS.ERROR`` agreeing with the cause
+     - every frame
+   * - ``REC_RD_BURSTS`` and ``REC_WR_BURSTS`` equal the AR and AW handshakes seen, ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` the line reads of the left planes and of the right plane, ``REC_INVALID`` the model's invalid count
+     - frames that are not back to back (and with ``--compare all`` for the invalid count)
+   * - Disparity, validity and confidence of every pixel equal the model's
+     - every good frame
+
+On a pixel mismatch the harness prints the first eight pixels with the
+configuration, seed, position, expected and actual values. For the first three
+it then prints the model's planes at that pixel (rectified values and source
+positions, census codes, ``d1``, ``C1``, ``C2``, the refinement neighbours, the
+right disparity and left-right result, the pre-median value) and the model's
+cost, vertical and horizontal sums at the model's winner and at the block's,
+with a guess of the stage that differs.
+
+Targets
+=======
+
+Throughput is measured as the specification's section "Throughput and latency"
+defines it. The frame is 1280 by 96 at 128 levels with the ``fixed`` memory
+mode, and the interval runs from the W handshake of the beat that carries
+disparity pixel (0, 16) to that of the beat carrying (1279, 63), divided by
+48 x 1280. The test prints the figure, the whole-frame figure (``REC_CYCLES``
+over W x H) and the latency from the START write to the first W handshake, and
+fails above the limit.
+
+Accuracy is counted with the model's ``count_accuracy`` on the block's output,
+on the fixed-point model and on the double-precision model, pooled over the
+four scenes of the model's accuracy tool. A non-occluded pixel is bad when it
+is invalid or more than one level from the truth. The test fails above 6% or
+more than one percentage point above the double model.
+
+Refinement is checked with the model's ``check_refinement`` on the block's
+output with the median off, so that every refined value stands at its own
+pixel.
+
+Tests
+=====
+
+Features name what the RTL must contain: ``regs`` (register file and
+sequencer), ``path`` (the first-release path: identity mesh, default census,
+both passes, winner-takes-all and the write manager), ``mesh`` (real
+rectification), ``census`` (programmable census and weights), ``refine``,
+``conf`` (uniqueness and confidence), ``lr``, ``median``, ``errors`` (error
+abort and recovery, software abort) and ``reset`` (reset in mid-frame). Tests on
+the first-release path set ``POST_CTRL`` and ``LR_CTRL`` to 0 and compare
+disparity and validity only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Features
+     - What it checks
+   * - ``regs_reset_values``
+     - regs
+     - Reset value of every register, field masks of the working registers under six patterns, byte strobes, ``pslverr`` and zero data on unmapped offsets, read-only registers ignoring writes, ``CTRL`` reading zero, no START without ``pstrb[0]``, ``irq_o`` low with nothing pending
+   * - ``regs_config_checks``
+     - regs, path
+     - Each of the twelve configuration checks failed one field at a time (27 variants, limits on both sides): cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access, zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
+   * - ``regs_records_hold``
+     - regs, path
+     - Two frames without acknowledge, then a START held in HOLD with no traffic and ``SEQ`` unchanged, acknowledge without ``pstrb[0]`` ignored, records unchanged while held, launch after acknowledge, exact counters, ``REC_CYCLES`` within the harness's own count
+   * - ``regs_overrun_pending``
+     - regs, path
+     - START while running becomes pending, a third START sets OVERRUN and is dropped, OVERRUN drives ``irq_o`` when enabled and clears only with ``pstrb[0]``, both frames correct, no third frame
+   * - ``regs_abort_cases``
+     - regs, path, errors
+     - ABORT while idle, START and ABORT in one write, ABORT of a running frame, ABORT while aborting (no new cause), ABORT cancelling a pending start, START while aborting launching a correct frame
+   * - ``path_16x16_d16``
+     - path
+     - The smallest frame and range
+   * - ``path_gray_uniform``
+     - path
+     - Uniform gray frame, where every cost ties and the lowest disparity wins
+   * - ``path_left_edge_d128``
+     - path
+     - 64 columns at 128 levels, so most candidates reach left of column 0
+   * - ``path_80x48_d48``
+     - path
+     - A range that is not a power of two
+   * - ``path_ideal_memory``
+     - path
+     - Back-to-back responses with no latency or stalls
+   * - ``path_page_edge_strides``
+     - path
+     - Padded strides and bases just below 4 KB boundaries, so bursts split at the boundary
+   * - ``path_padded_strides``
+     - path
+     - Padded strides with a repeated texture at 16 levels
+   * - ``path_back_to_back_reconfig``
+     - path
+     - Three frames, each START written while the previous frame runs, with a new size, range and scene in the working registers (shadowing)
+   * - ``path_1280x48_d128_random``
+     - path
+     - Full width at 128 levels under random latency, reordering and stalls
+   * - ``path_random_d96``, ``path_random_d112``, ``path_random_d80_periodic``
+     - path
+     - Ranges of 96, 112 and 80 levels on other scenes and seeds under random memory timing
+   * - ``path_throughput_identity``
+     - path
+     - Throughput with the identity mesh, limit 8.5 cycles per pixel
+   * - ``mesh_radial``
+     - path, mesh
+     - Radial lens meshes on both cameras
+   * - ``mesh_outside_invalid``, ``mesh_outside_replicate``
+     - path, mesh
+     - Meshes pointing outside the source under both outside policies
+   * - ``mesh_extreme_invalid``, ``mesh_extreme_replicate``
+     - path, mesh
+     - Nodes far outside the source that must not wrap, both policies
+   * - ``mesh_throughput_vertical``
+     - path, mesh
+     - Throughput with meshes moving sources up to 40 rows, limit 10 cycles per pixel
+   * - ``census_random_pattern``, ``census_random_pattern_b``
+     - path, census
+     - Random census patterns of 1 to 24 points, random weight tables, distance shifts 2 and 0
+   * - ``refine_parabola``
+     - path, refine
+     - Refinement within 1/16 pixel of the double-precision parabola on every refined pixel
+   * - ``refine_range_ends``
+     - path, refine
+     - Refinement where the winner sits at 0 or at the top of the range (``dmax`` is below ``D - 1`` near the left edge), which stays integer
+   * - ``conf_gain_uniqueness``
+     - path, conf
+     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel
+   * - ``conf_gray_ties``
+     - path, conf
+     - Uniqueness and confidence when every cost ties
+   * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
+     - path, lr
+     - Left-right check at threshold 1, and at threshold 0 with 128 levels
+   * - ``median_only``
+     - path, median
+     - The invalid-aware median without refinement
+   * - ``full_reset_configuration``
+     - path, refine, conf, lr, median
+     - The reset configuration, compared on every pixel
+   * - ``full_radial_random_census``
+     - all but regs
+     - Radial meshes, a random census, uniqueness and gain together
+   * - ``full_vertical_b2b_vary``
+     - all but regs
+     - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
+   * - ``random_draw_101`` to ``random_draw_104``
+     - all but regs
+     - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness, left-right, median, refinement and gain drawn from the seed (``--randomize``)
+   * - ``err_read_slverr``, ``err_write_decerr``
+     - path, errors
+     - An error response in mid-frame, the cause bit, then a correct frame
+   * - ``err_read_decerr_pending``, ``err_write_slverr_pending``, ``err_read_burst_count``
+     - path, errors
+     - The same with the next START pending: the next frame launches and is correct, and the failed frame's record survives it
+   * - ``reset_port_mid_frame``
+     - path, reset
+     - ``rst_ni`` and the port reset together in mid-frame with transactions in flight, APB access in the first cycle after reset, registers back at reset values, then a correct frame
+   * - ``reset_abort_idle_reset``
+     - path, reset, errors
+     - ABORT, wait for ``STATUS.IDLE``, check that nothing is in flight at the memory, then ``rst_ni`` alone and a correct frame
+   * - ``accuracy_320x240_d64``
+     - path, refine, conf, lr, median
+     - Accuracy target at 320 by 240 with 64 levels, four scenes, every pixel also compared with the model
+
+Cover points
+============
+
+Every test prints one ``cover:`` line with the counts below. A test with the
+``random`` memory mode and at least 64 read bursts fails without an AR and a W
+stall, without two reads outstanding at once, or without interleaving and
+reordering. A ``page`` layout test fails without a split at a 4 KB boundary,
+and an error test fails when no error response was given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - AR, AW and W held by a low READY
+     - every ``random`` and ``fixed`` test
+   * - R beats of two bursts interleaved, and a burst completing before an older one
+     - every ``random`` test with overlapping reads
+   * - Reads outstanding at once (the largest number is printed, up to 16)
+     - every frame test
+   * - W beat accepted before its AW
+     - printed only, because the block decides the order
+   * - Write burst ending on a 4 KB boundary inside a row
+     - ``path_page_edge_strides``, the 1280-wide tests
+   * - Error response given, with the next START pending
+     - ``err_*``
+   * - ``STATUS`` PENDING, HOLD and ABORTING observed, OVERRUN set
+     - ``regs_*`` (checked, so a miss fails)
+   * - Reset with reads or writes in flight
+     - ``reset_port_mid_frame`` (the queues at the reset are printed)
+
+Not covered
+===========
+
+The block issues nothing before START, so an AXI handshake in the first cycle
+after reset can only be offered by the memory (every READY is high then). A
+START written in the exact cycle a frame ends, an ABORT in the cycle a pending
+start would launch, and an acknowledge in the cycle a record is written are not
+aimed at, because the harness cannot see the cycle a frame ends before
+``irq_o``. The frame ends that the memory model uses to
+split traffic between frames are taken from the rise of ``irq_o``, so reads of a
+frame launched in the cycle after its predecessor ended may be counted to the
+predecessor. The burst counts are therefore compared only for frames that are
+not back to back.

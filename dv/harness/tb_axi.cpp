@@ -1,0 +1,602 @@
+// AXI4 memory model and port checkers of the top-level harness
+#include "tb_axi.h"
+
+#include <algorithm>
+#include <sstream>
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kBeatBytes = 16;
+constexpr uint32_t kLineBytes = 64;
+constexpr uint32_t kPageBytes = 4096;
+
+uint32_t roundup64(uint32_t value) { return (value + 63u) & ~63u; }
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// Memory
+// ---------------------------------------------------------------------------
+
+uint8_t TbMemory::read_byte(uint32_t address) const {
+  auto page = pages_.find(address / kPageBytes);
+  uint32_t offset = address % kPageBytes;
+  if (page != pages_.end() && page->second.written[offset]) {
+    return page->second.bytes[offset];
+  }
+  return static_cast<uint8_t>(tmk::mix64(seed_ ^ (static_cast<uint64_t>(address) * 0x9E3779B97F4A7C15ull)) >> 56);
+}
+
+void TbMemory::write_byte(uint32_t address, uint8_t value) {
+  Page& page = pages_[address / kPageBytes];
+  if (page.bytes.empty()) {
+    page.bytes.assign(kPageBytes, 0);
+    page.written.assign(kPageBytes, 0);
+  }
+  page.bytes[address % kPageBytes] = value;
+  page.written[address % kPageBytes] = 1;
+}
+
+void TbMemory::write_block(uint32_t address, const uint8_t* data, size_t size) {
+  for (size_t i = 0; i < size; ++i) {
+    write_byte(address + static_cast<uint32_t>(i), data[i]);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Layout
+// ---------------------------------------------------------------------------
+
+bool PlaneWindow::contains(uint32_t address, uint32_t size, uint32_t& row, uint32_t& column) const {
+  uint32_t offset = address - base;
+  if (stride == 0) {
+    row = 0;
+    column = offset;
+  } else {
+    row = offset / stride;
+    column = offset % stride;
+  }
+  return row < rows && static_cast<uint64_t>(column) + size <= row_bytes;
+}
+
+FrameLayout layout_of(const tmk::Config& c) {
+  FrameLayout layout;
+  uint32_t line_bytes = roundup64(c.width);
+  uint32_t mesh_bytes = (c.width / 2 + 8 + 15) / 16 * kBeatBytes;
+  uint32_t mesh_rows = c.height / 16 + 1;
+  layout.sources.push_back({"left luma", c.src_ly_base, c.src_ly_stride, c.height, line_bytes});
+  layout.sources.push_back({"left chroma", c.src_luv_base, c.src_luv_stride, c.height / 2, line_bytes});
+  layout.sources.push_back({"right luma", c.src_ry_base, c.src_ry_stride, c.height, line_bytes});
+  layout.meshes.push_back({"left mesh", c.mesh_l_base, c.mesh_l_stride, mesh_rows, mesh_bytes});
+  layout.meshes.push_back({"right mesh", c.mesh_r_base, c.mesh_r_stride, mesh_rows, mesh_bytes});
+  layout.disparity = {"disparity", c.out_disp_base, c.out_disp_stride, c.height, 2 * c.width};
+  layout.confidence = {"confidence", c.out_conf_base, c.out_conf_stride, c.height, c.width};
+  return layout;
+}
+
+// ---------------------------------------------------------------------------
+// AXI memory
+// ---------------------------------------------------------------------------
+
+AxiMemory::AxiMemory(TbMemory& memory, Failures& failures, uint64_t seed)
+    : memory_(memory), failures_(failures), random_(tmk::mix64(seed + 0x51ED)) {}
+
+bool AxiMemory::chance(double probability) {
+  if (probability <= 0.0) {
+    return false;
+  }
+  return random_.uniform() < probability;
+}
+
+uint32_t AxiMemory::latency() {
+  switch (timing_.mode) {
+    case MemoryTiming::Mode::kIdeal:
+      return 1;
+    case MemoryTiming::Mode::kFixed:
+      return 100;
+    case MemoryTiming::Mode::kRandom:
+      break;
+  }
+  return static_cast<uint32_t>(random_.range(timing_.latency_min, timing_.latency_max));
+}
+
+void AxiMemory::queue_frame(const tmk::Config& config) {
+  auto frame = std::make_unique<FrameTraffic>();
+  frame->layout = layout_of(config);
+  frame->disparity_count.assign(static_cast<size_t>(frame->layout.disparity.rows) * frame->layout.disparity.row_bytes, 0);
+  frame->confidence_count.assign(static_cast<size_t>(frame->layout.confidence.rows) * frame->layout.confidence.row_bytes, 0);
+  if (!current_) {
+    current_ = std::move(frame);
+    disparity_reached_ = 0;
+    confidence_reached_ = 0;
+  } else {
+    queued_.push_back(std::move(frame));
+  }
+}
+
+void AxiMemory::end_frame() {
+  if (current_) {
+    finished_.push_back(std::move(current_));
+  }
+  current_.reset();
+  if (!queued_.empty()) {
+    current_ = std::move(queued_.front());
+    queued_.pop_front();
+  }
+  disparity_reached_ = 0;
+  confidence_reached_ = 0;
+}
+
+void AxiMemory::forget_frames() {
+  current_.reset();
+  queued_.clear();
+  disparity_reached_ = 0;
+  confidence_reached_ = 0;
+}
+
+void AxiMemory::arm_error(const ErrorRule& rule) {
+  errors_.push_back(rule);
+  reads_since_arm_ = 0;
+  writes_since_arm_ = 0;
+}
+
+bool AxiMemory::all_errors_fired() const {
+  for (const ErrorRule& rule : errors_) {
+    if (!rule.fired) {
+      return false;
+    }
+  }
+  return true;
+}
+
+uint32_t AxiMemory::match_error(bool write, uint32_t address, uint32_t bytes) {
+  uint64_t index = write ? writes_since_arm_++ : reads_since_arm_++;
+  uint32_t response = 0;
+  for (ErrorRule& rule : errors_) {
+    if (rule.fired || rule.write != write) {
+      continue;
+    }
+    bool hit = rule.by_address ? (static_cast<uint64_t>(address) < rule.high && static_cast<uint64_t>(address) + bytes > rule.low)
+                               : index == rule.burst_index;
+    if (hit && response == 0) {
+      rule.fired = true;
+      response = rule.response;
+    }
+  }
+  return response;
+}
+
+void AxiMemory::port_reset(bool asserted) {
+  if (asserted) {
+    reads_.clear();
+    read_active_ = -1;
+    last_read_id_ = -1;
+    write_address_.clear();
+    write_data_.clear();
+    write_beats_done_ = 0;
+    responses_.clear();
+    drive_ = AxiDrive();
+    in_reset_ = true;
+  } else if (in_reset_) {
+    in_reset_ = false;
+    // Every READY is high in the first cycle after reset
+    drive_.ar_ready = true;
+    drive_.aw_ready = true;
+    drive_.w_ready = true;
+  }
+  previous_valid_ = false;
+}
+
+bool AxiMemory::quiet() const {
+  return reads_.empty() && write_address_.empty() && write_data_.empty() && responses_.empty() && !drive_.r_valid &&
+         !drive_.b_valid;
+}
+
+void AxiMemory::check_stable(const AxiSample& s, uint64_t cycle) {
+  const AxiSample& p = previous_;
+  if (p.ar_valid && !p.ar_ready) {
+    if (!s.ar_valid) {
+      failures_.fail(cycle, "AR: ARVALID dropped before ARREADY");
+    } else if (s.ar_id != p.ar_id || s.ar_addr != p.ar_addr || s.ar_len != p.ar_len || s.ar_size != p.ar_size ||
+               s.ar_burst != p.ar_burst || s.ar_cache != p.ar_cache || s.ar_prot != p.ar_prot ||
+               s.ar_lock != p.ar_lock || s.ar_qos != p.ar_qos || s.ar_region != p.ar_region) {
+      failures_.fail(cycle, format("AR: payload changed before ARREADY (id %u addr 0x%08x -> id %u addr 0x%08x)", p.ar_id,
+                                   p.ar_addr, s.ar_id, s.ar_addr));
+    }
+  }
+  if (p.aw_valid && !p.aw_ready) {
+    if (!s.aw_valid) {
+      failures_.fail(cycle, "AW: AWVALID dropped before AWREADY");
+    } else if (s.aw_id != p.aw_id || s.aw_addr != p.aw_addr || s.aw_len != p.aw_len || s.aw_size != p.aw_size ||
+               s.aw_burst != p.aw_burst || s.aw_cache != p.aw_cache || s.aw_prot != p.aw_prot ||
+               s.aw_lock != p.aw_lock || s.aw_qos != p.aw_qos || s.aw_region != p.aw_region) {
+      failures_.fail(cycle, format("AW: payload changed before AWREADY (addr 0x%08x -> 0x%08x)", p.aw_addr, s.aw_addr));
+    }
+  }
+  if (p.w_valid && !p.w_ready) {
+    if (!s.w_valid) {
+      failures_.fail(cycle, "W: WVALID dropped before WREADY");
+    } else if (!std::equal(s.w_data, s.w_data + 4, p.w_data) || s.w_strb != p.w_strb || s.w_last != p.w_last) {
+      failures_.fail(cycle, "W: payload changed before WREADY");
+    }
+  }
+}
+
+void AxiMemory::check_address(const AxiSample& s, bool write, uint64_t cycle) {
+  const char* channel = write ? "AW" : "AR";
+  uint32_t address = write ? s.aw_addr : s.ar_addr;
+  uint32_t len = write ? s.aw_len : s.ar_len;
+  uint32_t size = write ? s.aw_size : s.ar_size;
+  uint32_t burst = write ? s.aw_burst : s.ar_burst;
+  uint32_t cache = write ? s.aw_cache : s.ar_cache;
+  uint32_t others = write ? (s.aw_lock | s.aw_prot | s.aw_qos | s.aw_region) : (s.ar_lock | s.ar_prot | s.ar_qos | s.ar_region);
+  uint32_t bytes = (len + 1) * kBeatBytes;
+  if (burst != 1) {
+    failures_.fail(cycle, format("%s: burst type %u, not INCR (addr 0x%08x)", channel, burst, address));
+  }
+  if (size != 4) {
+    failures_.fail(cycle, format("%s: size %u, not 16 bytes (addr 0x%08x)", channel, size, address));
+  }
+  if (address % kBeatBytes != 0) {
+    failures_.fail(cycle, format("%s: address 0x%08x not 16-byte aligned", channel, address));
+  }
+  if (address % kPageBytes + bytes > kPageBytes) {
+    failures_.fail(cycle, format("%s: burst 0x%08x len %u crosses a 4 KB boundary", channel, address, len));
+  }
+  if (cache != 3 || others != 0) {
+    failures_.fail(cycle, format("%s: cache 0x%x and lock/prot/qos/region 0x%x, expected 0x3 and 0", channel, cache, others));
+  }
+}
+
+int AxiMemory::check_read_window(uint32_t address, uint32_t bytes, uint64_t cycle) {
+  if (!current_) {
+    failures_.fail(cycle, format("AR: read 0x%08x with no frame running", address));
+    return -1;
+  }
+  uint32_t row = 0;
+  uint32_t column = 0;
+  std::vector<const FrameLayout*> layouts = {&current_->layout};
+  for (const auto& next : queued_) {
+    layouts.push_back(&next->layout);
+  }
+  for (const FrameLayout* layout : layouts) {
+    for (size_t plane = 0; plane < layout->sources.size(); ++plane) {
+      const PlaneWindow& window = layout->sources[plane];
+      if (window.contains(address, bytes, row, column)) {
+        if (bytes != kLineBytes || address % kLineBytes != 0) {
+          failures_.fail(cycle, format("AR: %s read 0x%08x of %u bytes is not one 64-byte line", window.name.c_str(),
+                                       address, bytes));
+        }
+        // Planes 0 and 1 are the left camera's luma and chroma, plane 2 the right luma
+        return plane < 2 ? 0 : 1;
+      }
+    }
+    for (const PlaneWindow& window : layout->meshes) {
+      if (window.contains(address, bytes, row, column)) {
+        return 2;
+      }
+    }
+  }
+  failures_.fail(cycle, format("AR: read 0x%08x of %u bytes lies outside every source and mesh row", address, bytes));
+  return -1;
+}
+
+void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
+  check_address(s, true, cycle);
+  if (s.aw_id != 0) {
+    failures_.fail(cycle, format("AW: ID %u, writes use ID 0 only", s.aw_id));
+  }
+  WriteBurst burst;
+  burst.address = s.aw_addr;
+  burst.beats = s.aw_len + 1;
+  burst.response = match_error(true, s.aw_addr, burst.beats * kBeatBytes);
+  cover_.error_responses += burst.response != 0;
+  ++total_writes_;
+
+  if (!current_) {
+    failures_.fail(cycle, format("AW: write 0x%08x with no frame running", s.aw_addr));
+  } else {
+    FrameTraffic& frame = *current_;
+    ++frame.write_bursts;
+    uint32_t bytes = burst.beats * kBeatBytes;
+    uint32_t row = 0;
+    uint32_t column = 0;
+    if (frame.layout.disparity.contains(s.aw_addr, bytes, row, column)) {
+      uint64_t position = static_cast<uint64_t>(row) * frame.layout.disparity.row_bytes + column;
+      if (position < disparity_reached_) {
+        failures_.fail(cycle, format("AW: disparity write 0x%08x (row %u byte %u) is behind the raster position", s.aw_addr,
+                                     row, column));
+      }
+      disparity_reached_ = position + bytes;
+      cover_.page_splits += (s.aw_addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.disparity.row_bytes;
+    } else if (frame.layout.confidence.contains(s.aw_addr, bytes, row, column)) {
+      uint64_t position = static_cast<uint64_t>(row) * frame.layout.confidence.row_bytes + column;
+      if (position < confidence_reached_) {
+        failures_.fail(cycle, format("AW: confidence write 0x%08x (row %u byte %u) is behind the raster position",
+                                     s.aw_addr, row, column));
+      }
+      confidence_reached_ = position + bytes;
+      cover_.page_splits += (s.aw_addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.confidence.row_bytes;
+    } else {
+      failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw_addr, s.aw_len));
+    }
+  }
+  write_address_.push_back(burst);
+}
+
+void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
+  if (s.w_strb != 0xFFFF) {
+    failures_.fail(cycle, format("W: strobes 0x%04x, expected all set", s.w_strb));
+  }
+  uint64_t beats_announced = 0;
+  for (const WriteBurst& burst : write_address_) {
+    beats_announced += burst.beats;
+  }
+  if (beats_announced <= write_beats_done_ + write_data_.size()) {
+    ++cover_.w_before_aw;
+  }
+  WriteBeat beat;
+  std::copy(s.w_data, s.w_data + 4, beat.data);
+  beat.last = s.w_last;
+  beat.cycle = cycle;
+  write_data_.push_back(beat);
+  if (current_) {
+    ++current_->write_beats;
+    if (!current_->any_write) {
+      current_->any_write = true;
+      current_->first_write_cycle = cycle;
+    }
+  }
+}
+
+void AxiMemory::store_beat(const WriteBurst& burst, uint32_t index, const WriteBeat& beat) {
+  uint32_t address = burst.address + index * kBeatBytes;
+  for (uint32_t i = 0; i < kBeatBytes; ++i) {
+    memory_.write_byte(address + i, static_cast<uint8_t>(beat.data[i / 4] >> (8 * (i % 4))));
+  }
+  if (!current_) {
+    return;
+  }
+  FrameTraffic& frame = *current_;
+  for (uint32_t watched : watch_list_) {
+    if (watched - address < kBeatBytes) {
+      frame.watched[watched] = beat.cycle;
+    }
+  }
+  uint32_t row = 0;
+  uint32_t column = 0;
+  bool twice = false;
+  if (frame.layout.disparity.contains(address, kBeatBytes, row, column)) {
+    size_t at = static_cast<size_t>(row) * frame.layout.disparity.row_bytes + column;
+    for (uint32_t i = 0; i < kBeatBytes; ++i) {
+      twice |= ++frame.disparity_count[at + i] > 1;
+    }
+  } else if (frame.layout.confidence.contains(address, kBeatBytes, row, column)) {
+    size_t at = static_cast<size_t>(row) * frame.layout.confidence.row_bytes + column;
+    for (uint32_t i = 0; i < kBeatBytes; ++i) {
+      twice |= ++frame.confidence_count[at + i] > 1;
+    }
+  }
+  if (twice) {
+    failures_.fail(beat.cycle, format("MISMATCH W: bytes at 0x%08x written a second time in the frame", address));
+  }
+}
+
+void AxiMemory::retire_writes(uint64_t cycle) {
+  while (!write_address_.empty() && !write_data_.empty()) {
+    WriteBurst& burst = write_address_.front();
+    WriteBeat beat = write_data_.front();
+    write_data_.pop_front();
+    uint32_t index = write_beats_done_++;
+    store_beat(burst, index, beat);
+    bool final_beat = index + 1 == burst.beats;
+    if (beat.last && !final_beat) {
+      failures_.fail(beat.cycle, format("W: WLAST on beat %u of a %u-beat burst at 0x%08x", index, burst.beats, burst.address));
+    }
+    if (!beat.last && final_beat) {
+      failures_.fail(beat.cycle, format("W: WLAST missing on beat %u of the burst at 0x%08x", index, burst.address));
+    }
+    if (final_beat) {
+      responses_.push_back({std::max(cycle, beat.cycle) + latency(), burst.response});
+      write_address_.pop_front();
+      write_beats_done_ = 0;
+    }
+  }
+}
+
+void AxiMemory::choose_read_beat(uint64_t cycle) {
+  if (!timing_.interleave && read_active_ >= 0 && reads_.count(static_cast<uint32_t>(read_active_))) {
+    return;
+  }
+  read_active_ = -1;
+  std::vector<uint32_t> candidates;
+  uint64_t oldest = UINT64_MAX;
+  for (const auto& entry : reads_) {
+    const ReadBurst& burst = entry.second;
+    if (burst.ready_cycle > cycle + 1) {
+      continue;
+    }
+    candidates.push_back(entry.first);
+    if (burst.order < oldest) {
+      oldest = burst.order;
+      if (timing_.mode != MemoryTiming::Mode::kRandom) {
+        read_active_ = static_cast<int>(entry.first);
+      }
+    }
+  }
+  if (candidates.empty()) {
+    return;
+  }
+  if (timing_.mode == MemoryTiming::Mode::kRandom) {
+    read_active_ = static_cast<int>(candidates[random_.range(0, static_cast<int64_t>(candidates.size()) - 1)]);
+  }
+}
+
+void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
+  // The block in reset must keep every valid and ready low
+  if (!s.reset_n) {
+    if (s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready) {
+      failures_.fail(cycle, "reset: a valid or ready output of the block is high while rst_ni is low");
+    }
+    previous_valid_ = false;
+    if (in_reset_) {
+      return;
+    }
+  } else {
+    if (previous_valid_) {
+      check_stable(s, cycle);
+    }
+    // Like PREADY, the ready outputs may come from flops and rise at the first edge after reset
+    if (previous_valid_ && (!s.r_ready || !s.b_ready)) {
+      failures_.fail(cycle, format("RREADY %d BREADY %d, both must be high out of reset", s.r_ready, s.b_ready));
+    }
+    previous_ = s;
+    previous_valid_ = true;
+  }
+  if (in_reset_) {
+    failures_.fail(cycle, "AXI: block out of reset while its interconnect port is held in reset");
+    return;
+  }
+
+  // Handshakes of this edge
+  bool active = false;
+  cover_.ar_stalls += s.reset_n && s.ar_valid && !s.ar_ready;
+  cover_.aw_stalls += s.reset_n && s.aw_valid && !s.aw_ready;
+  cover_.w_stalls += s.reset_n && s.w_valid && !s.w_ready;
+  if (s.reset_n && s.ar_valid && s.ar_ready) {
+    active = true;
+    check_address(s, false, cycle);
+    uint32_t bytes = (s.ar_len + 1) * kBeatBytes;
+    int target = check_read_window(s.ar_addr, bytes, cycle);
+    if (s.ar_id >= 16) {
+      failures_.fail(cycle, format("AR: ID %u out of range", s.ar_id));
+    }
+    if (reads_.count(s.ar_id)) {
+      failures_.fail(cycle, format("AR: ID %u issued while its burst at 0x%08x is outstanding", s.ar_id,
+                                   reads_[s.ar_id].address));
+    } else {
+      ReadBurst burst;
+      burst.id = s.ar_id;
+      burst.address = s.ar_addr;
+      burst.beats = s.ar_len + 1;
+      burst.ready_cycle = cycle + latency();
+      burst.order = read_order_++;
+      burst.response = match_error(false, s.ar_addr, bytes);
+      reads_[s.ar_id] = burst;
+      cover_.most_reads = std::max<uint64_t>(cover_.most_reads, reads_.size());
+      cover_.error_responses += burst.response != 0;
+    }
+    ++total_reads_;
+    if (current_) {
+      ++current_->read_bursts;
+      current_->left_lines += target == 0;
+      current_->right_lines += target == 1;
+    }
+  }
+  if (s.reset_n && s.aw_valid && s.aw_ready) {
+    active = true;
+    accept_aw(s, cycle);
+  }
+  if (s.reset_n && s.w_valid && s.w_ready) {
+    active = true;
+    accept_w(s, cycle);
+  }
+  if (s.r_ready && drive_.r_valid) {
+    active = true;
+    auto it = reads_.find(drive_.r_id);
+    if (it == reads_.end()) {
+      failures_.fail(cycle, format("memory model: R beat for ID %u with no burst outstanding", drive_.r_id));
+    } else {
+      ReadBurst& burst = it->second;
+      if (last_read_id_ >= 0 && last_read_id_ != static_cast<int>(burst.id) && reads_.count(static_cast<uint32_t>(last_read_id_))) {
+        ++cover_.interleaved_beats;
+      }
+      last_read_id_ = static_cast<int>(burst.id);
+      ++burst.sent;
+      if (burst.sent == burst.beats) {
+        for (const auto& other : reads_) {
+          if (other.second.order < burst.order) {
+            ++cover_.reordered_bursts;
+            break;
+          }
+        }
+        reads_.erase(it);
+        read_active_ = -1;
+      }
+    }
+    drive_.r_valid = false;
+  }
+  if (s.b_ready && drive_.b_valid) {
+    active = true;
+    responses_.pop_front();
+    drive_.b_valid = false;
+  }
+  if (active) {
+    last_activity_ = cycle;
+  }
+  retire_writes(cycle);
+
+  // Drive of the next cycle
+  bool stalls = timing_.mode != MemoryTiming::Mode::kIdeal;
+  drive_.ar_ready = !(stalls && chance(timing_.ready_drop));
+  drive_.aw_ready = !(stalls && chance(timing_.ready_drop));
+  drive_.w_ready = !(stalls && chance(timing_.ready_drop));
+
+  bool gaps = timing_.mode == MemoryTiming::Mode::kRandom;
+  if (!drive_.r_valid && !(gaps && chance(timing_.valid_gap))) {
+    choose_read_beat(cycle);
+    if (read_active_ >= 0) {
+      const ReadBurst& burst = reads_[static_cast<uint32_t>(read_active_)];
+      uint32_t address = burst.address + burst.sent * kBeatBytes;
+      drive_.r_valid = true;
+      drive_.r_id = burst.id;
+      drive_.r_resp = burst.response;
+      drive_.r_last = burst.sent + 1 == burst.beats;
+      for (uint32_t i = 0; i < 4; ++i) {
+        uint32_t word = 0;
+        for (uint32_t b = 0; b < 4; ++b) {
+          word |= static_cast<uint32_t>(memory_.read_byte(address + 4 * i + b)) << (8 * b);
+        }
+        drive_.r_data[i] = word;
+      }
+    }
+  }
+  if (!drive_.b_valid && !responses_.empty() && responses_.front().ready_cycle <= cycle + 1 &&
+      !(gaps && chance(timing_.valid_gap))) {
+    drive_.b_valid = true;
+    drive_.b_id = 0;
+    drive_.b_resp = responses_.front().response;
+  }
+}
+
+std::string AxiMemory::dump() const {
+  std::ostringstream out;
+  out << "memory model queues:\n";
+  out << "  reads outstanding: " << reads_.size() << "\n";
+  for (const auto& entry : reads_) {
+    const ReadBurst& b = entry.second;
+    out << format("    id %2u addr 0x%08x beats %u sent %u ready at %llu resp %u\n", b.id, b.address, b.beats, b.sent,
+                  static_cast<unsigned long long>(b.ready_cycle), b.response);
+  }
+  out << "  write bursts waiting for data: " << write_address_.size() << " (beats of head stored " << write_beats_done_
+      << ")\n";
+  for (const WriteBurst& b : write_address_) {
+    out << format("    addr 0x%08x beats %u resp %u\n", b.address, b.beats, b.response);
+  }
+  out << "  W beats waiting for an AW: " << write_data_.size() << "\n";
+  out << "  B responses queued: " << responses_.size() << "\n";
+  out << format("  drive: arready %d awready %d wready %d rvalid %d (id %u) bvalid %d\n", drive_.ar_ready, drive_.aw_ready,
+                drive_.w_ready, drive_.r_valid, drive_.r_id, drive_.b_valid);
+  out << format("  totals: %llu AR, %llu AW, last handshake at cycle %llu\n", static_cast<unsigned long long>(total_reads_),
+                static_cast<unsigned long long>(total_writes_), static_cast<unsigned long long>(last_activity_));
+  if (current_) {
+    out << format("  current frame: %llu AR, %llu AW, %llu W beats\n", static_cast<unsigned long long>(current_->read_bursts),
+                  static_cast<unsigned long long>(current_->write_bursts),
+                  static_cast<unsigned long long>(current_->write_beats));
+  }
+  return out.str();
+}
+
+}  // namespace tb

@@ -1,0 +1,245 @@
+// AXI4 memory model and port checkers of the top-level harness
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "tb_util.h"
+#include "tmk_model.h"
+#include "tmk_scene.h"
+
+namespace tb {
+
+// Sparse memory. A byte that was never written reads as a hash of its address,
+// so padding and unused bytes are never zero by accident.
+class TbMemory : public tmk::Memory {
+ public:
+  explicit TbMemory(uint64_t seed) : seed_(seed) {}
+  uint8_t read_byte(uint32_t address) const override;
+  void write_byte(uint32_t address, uint8_t value) override;
+  void write_block(uint32_t address, const uint8_t* data, size_t size);
+
+ private:
+  struct Page {
+    std::vector<uint8_t> bytes;
+    std::vector<uint8_t> written;
+  };
+  uint64_t seed_;
+  std::unordered_map<uint32_t, Page> pages_;
+};
+
+// One plane as rows of row_bytes starting at base + y * stride
+struct PlaneWindow {
+  std::string name;
+  uint32_t base = 0;
+  uint32_t stride = 0;
+  uint32_t rows = 0;
+  uint32_t row_bytes = 0;
+
+  // Row of [address, address + size) when the range lies inside one row's bytes
+  bool contains(uint32_t address, uint32_t size, uint32_t& row, uint32_t& column) const;
+};
+
+// What a frame may read and must write
+struct FrameLayout {
+  std::vector<PlaneWindow> sources;  // luma and chroma planes, read in 64-byte lines
+  std::vector<PlaneWindow> meshes;
+  PlaneWindow disparity;
+  PlaneWindow confidence;
+};
+
+FrameLayout layout_of(const tmk::Config& config);
+
+// Writes and reads seen by the memory while one frame was current
+struct FrameTraffic {
+  FrameLayout layout;
+  std::vector<uint8_t> disparity_count;
+  std::vector<uint8_t> confidence_count;
+  uint64_t read_bursts = 0;
+  uint64_t left_lines = 0;
+  uint64_t right_lines = 0;
+  uint64_t write_bursts = 0;
+  uint64_t write_beats = 0;
+  uint64_t first_write_cycle = 0;
+  bool any_write = false;
+  // Handshake cycles of W beats that carry watched addresses
+  std::map<uint32_t, uint64_t> watched;
+};
+
+struct ErrorRule {
+  bool write = false;
+  uint8_t response = 2;
+  bool by_address = true;
+  uint32_t low = 0;   // address range [low, high) that a burst touches
+  uint32_t high = 0;
+  uint64_t burst_index = 0;  // or the n-th burst after arming, from 0
+  bool fired = false;
+};
+
+struct MemoryTiming {
+  enum class Mode { kIdeal, kRandom, kFixed };
+  Mode mode = Mode::kRandom;
+  uint32_t latency_min = 1;
+  uint32_t latency_max = 160;
+  double ready_drop = 0.3;
+  double valid_gap = 0.2;
+  bool interleave = true;
+};
+
+// Signals of the AXI port in one cycle, sampled before the rising edge
+struct AxiSample {
+  bool reset_n = false;
+  bool aw_valid = false, aw_ready = false;
+  uint32_t aw_id = 0, aw_addr = 0, aw_len = 0, aw_size = 0, aw_burst = 0, aw_lock = 0;
+  uint32_t aw_cache = 0, aw_prot = 0, aw_qos = 0, aw_region = 0;
+  bool w_valid = false, w_ready = false, w_last = false;
+  uint32_t w_data[4] = {0, 0, 0, 0};
+  uint32_t w_strb = 0;
+  bool b_valid = false, b_ready = false;
+  bool ar_valid = false, ar_ready = false;
+  uint32_t ar_id = 0, ar_addr = 0, ar_len = 0, ar_size = 0, ar_burst = 0, ar_lock = 0;
+  uint32_t ar_cache = 0, ar_prot = 0, ar_qos = 0, ar_region = 0;
+  bool r_valid = false, r_ready = false;
+};
+
+// What the memory drives in the next cycle
+struct AxiDrive {
+  bool aw_ready = false, w_ready = false, ar_ready = false;
+  bool b_valid = false;
+  uint32_t b_id = 0, b_resp = 0;
+  bool r_valid = false, r_last = false;
+  uint32_t r_id = 0, r_resp = 0;
+  uint32_t r_data[4] = {0, 0, 0, 0};
+};
+
+// Events the tests must reach, counted over the whole test
+struct AxiCover {
+  uint64_t ar_stalls = 0;
+  uint64_t aw_stalls = 0;
+  uint64_t w_stalls = 0;
+  uint64_t interleaved_beats = 0;
+  uint64_t reordered_bursts = 0;
+  uint64_t w_before_aw = 0;
+  uint64_t most_reads = 0;
+  uint64_t page_splits = 0;
+  uint64_t error_responses = 0;
+};
+
+class AxiMemory {
+ public:
+  const AxiCover& cover() const { return cover_; }
+  size_t reads_outstanding() const { return reads_.size(); }
+  AxiMemory(TbMemory& memory, Failures& failures, uint64_t seed);
+
+  void set_timing(const MemoryTiming& timing) { timing_ = timing; }
+  const MemoryTiming& timing() const { return timing_; }
+
+  // Frames in launch order. The first queued layout becomes current at once when
+  // no frame is current.
+  void queue_frame(const tmk::Config& config);
+  // The current frame ended (its interrupt was seen); the next queued one becomes current
+  void end_frame();
+  bool has_current() const { return current_ != nullptr; }
+  FrameTraffic* current() { return current_.get(); }
+  std::vector<std::unique_ptr<FrameTraffic>>& finished() { return finished_; }
+  void watch_address(uint32_t address) { watch_list_.push_back(address); }
+  void forget_frames();
+
+  void arm_error(const ErrorRule& rule);
+  void clear_errors() { errors_.clear(); }
+  bool all_errors_fired() const;
+
+  // Interconnect port reset: every transaction in flight is dropped
+  void port_reset(bool asserted);
+
+  // One clock: checks the sample and applies its handshakes, then decides the next drive
+  void clock(const AxiSample& sample, uint64_t cycle);
+  const AxiDrive& drive() const { return drive_; }
+
+  bool quiet() const;
+  uint64_t total_reads() const { return total_reads_; }
+  uint64_t total_writes() const { return total_writes_; }
+  uint64_t last_activity() const { return last_activity_; }
+  std::string dump() const;
+
+ private:
+  struct ReadBurst {
+    uint32_t id = 0;
+    uint32_t address = 0;
+    uint32_t beats = 0;
+    uint32_t sent = 0;
+    uint64_t ready_cycle = 0;
+    uint64_t order = 0;
+    uint32_t response = 0;
+  };
+  struct WriteBurst {
+    uint32_t address = 0;
+    uint32_t beats = 0;
+    uint32_t response = 0;
+    bool address_seen = false;
+  };
+  struct WriteBeat {
+    uint32_t data[4];
+    bool last;
+    uint64_t cycle;
+  };
+  struct Response {
+    uint64_t ready_cycle;
+    uint32_t response;
+  };
+
+  bool chance(double probability);
+  uint32_t latency();
+  uint32_t match_error(bool write, uint32_t address, uint32_t bytes);
+  void check_address(const AxiSample& s, bool write, uint64_t cycle);
+  // Returns the camera of a source line (0 left, 1 right), 2 for a mesh read, -1 outside
+  int check_read_window(uint32_t address, uint32_t bytes, uint64_t cycle);
+  void accept_aw(const AxiSample& s, uint64_t cycle);
+  void accept_w(const AxiSample& s, uint64_t cycle);
+  void retire_writes(uint64_t cycle);
+  void store_beat(const WriteBurst& burst, uint32_t index, const WriteBeat& beat);
+  void check_stable(const AxiSample& s, uint64_t cycle);
+  void choose_read_beat(uint64_t cycle);
+
+  TbMemory& memory_;
+  Failures& failures_;
+  tmk::Random random_;
+  MemoryTiming timing_;
+  AxiDrive drive_;
+  bool in_reset_ = true;
+
+  std::unique_ptr<FrameTraffic> current_;
+  std::deque<std::unique_ptr<FrameTraffic>> queued_;
+  std::vector<std::unique_ptr<FrameTraffic>> finished_;
+  std::vector<uint32_t> watch_list_;
+  std::vector<ErrorRule> errors_;
+  uint64_t reads_since_arm_ = 0;
+  uint64_t writes_since_arm_ = 0;
+
+  std::map<uint32_t, ReadBurst> reads_;  // by ID
+  int read_active_ = -1;                 // ID whose beat is on R
+  uint64_t read_order_ = 0;
+  std::deque<WriteBurst> write_address_;  // AW accepted, data not complete
+  std::deque<WriteBeat> write_data_;      // W beats not yet matched to an AW
+  uint32_t write_beats_done_ = 0;         // beats of the head AW already stored
+  std::deque<Response> responses_;
+
+  // Plane positions reached so far, for the raster order check
+  uint64_t disparity_reached_ = 0;
+  uint64_t confidence_reached_ = 0;
+
+  AxiCover cover_;
+  int last_read_id_ = -1;
+  AxiSample previous_;
+  bool previous_valid_ = false;
+  uint64_t total_reads_ = 0;
+  uint64_t total_writes_ = 0;
+  uint64_t last_activity_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,304 @@
+// Verilator clocking, APB driver and frame bookkeeping of the top-level harness
+#include "tb_env.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vtmk_tb.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kApbWaitLimit = 0;
+constexpr uint32_t kApbGiveUp = 64;
+constexpr uint64_t kQuietLimit = 100000;
+
+}  // namespace
+
+Env::Env(int argc, char** argv, uint64_t seed)
+    : memory(seed), axi(memory, failures, seed), context_(std::make_unique<VerilatedContext>()) {
+  context_->commandArgs(argc, argv);
+  context_->randReset(2);
+  // Verilator picks a seed of its own for 0
+  context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF) ? static_cast<int>(seed & 0x7FFFFFFF) : 1);
+  context_->fatalOnError(false);
+  context_->assertOn(true);
+  top_ = std::make_unique<Vtmk_tb>(context_.get(), "tb");
+  top_->clk_i = 0;
+  top_->rst_ni = 1;
+  top_->psel_i = 0;
+  top_->penable_i = 0;
+  top_->eval();
+  axi.port_reset(true);
+  port_in_reset_ = true;
+}
+
+Env::~Env() { top_->final(); }
+
+bool Env::irq() const { return top_->irq_o; }
+
+bool Env::sva_failed() const { return context_->gotError(); }
+
+void Env::tick() {
+  const AxiDrive& d = axi.drive();
+  top_->clk_i = 0;
+  top_->rst_ni = reset_n_;
+  top_->ar_ready_i = d.ar_ready;
+  top_->aw_ready_i = d.aw_ready;
+  top_->w_ready_i = d.w_ready;
+  top_->b_valid_i = d.b_valid;
+  top_->b_id_i = d.b_id;
+  top_->b_resp_i = d.b_resp;
+  top_->r_valid_i = d.r_valid;
+  top_->r_id_i = d.r_id;
+  top_->r_resp_i = d.r_resp;
+  top_->r_last_i = d.r_last;
+  for (int i = 0; i < 4; ++i) {
+    top_->r_data_i[i] = d.r_data[i];
+  }
+  top_->eval();
+  context_->timeInc(1);
+
+  // Sample before the rising edge
+  AxiSample s;
+  s.reset_n = reset_n_;
+  s.aw_valid = top_->aw_valid_o;
+  s.aw_ready = d.aw_ready;
+  s.aw_id = top_->aw_id_o;
+  s.aw_addr = top_->aw_addr_o;
+  s.aw_len = top_->aw_len_o;
+  s.aw_size = top_->aw_size_o;
+  s.aw_burst = top_->aw_burst_o;
+  s.aw_lock = top_->aw_lock_o;
+  s.aw_cache = top_->aw_cache_o;
+  s.aw_prot = top_->aw_prot_o;
+  s.aw_qos = top_->aw_qos_o;
+  s.aw_region = top_->aw_region_o;
+  s.w_valid = top_->w_valid_o;
+  s.w_ready = d.w_ready;
+  s.w_last = top_->w_last_o;
+  for (int i = 0; i < 4; ++i) {
+    s.w_data[i] = top_->w_data_o[i];
+  }
+  s.w_strb = top_->w_strb_o;
+  s.b_valid = d.b_valid;
+  s.b_ready = top_->b_ready_o;
+  s.ar_valid = top_->ar_valid_o;
+  s.ar_ready = d.ar_ready;
+  s.ar_id = top_->ar_id_o;
+  s.ar_addr = top_->ar_addr_o;
+  s.ar_len = top_->ar_len_o;
+  s.ar_size = top_->ar_size_o;
+  s.ar_burst = top_->ar_burst_o;
+  s.ar_lock = top_->ar_lock_o;
+  s.ar_cache = top_->ar_cache_o;
+  s.ar_prot = top_->ar_prot_o;
+  s.ar_qos = top_->ar_qos_o;
+  s.ar_region = top_->ar_region_o;
+  s.r_valid = d.r_valid;
+  s.r_ready = top_->r_ready_o;
+  apb_ready_ = top_->pready_o;
+  apb_error_ = top_->pslverr_o;
+  apb_data_ = top_->prdata_o;
+  bool irq_now = top_->irq_o;
+
+  if (!reset_n_ && (apb_ready_ || irq_now)) {
+    failures.fail(cycle_, format("reset: PREADY %d irq_o %d while rst_ni is low", apb_ready_, irq_now));
+  }
+  axi.clock(s, cycle_);
+  if (reset_n_ && irq_now && !previous_irq_) {
+    irq_rise_cycle_ = cycle_;
+    if (split_on_irq) {
+      axi.end_frame();
+    }
+  }
+  previous_irq_ = reset_n_ && irq_now;
+
+  top_->clk_i = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+
+  if (context_->gotError() && !sva_reported_) {
+    sva_reported_ = true;
+    failures.fail(cycle_, "an SVA assertion of the design or the testbench failed (message above)");
+  }
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    tick();
+  }
+}
+
+void Env::assert_reset(bool with_port) {
+  reset_n_ = false;
+  top_->rst_ni = 0;
+  top_->psel_i = 0;
+  top_->penable_i = 0;
+  top_->eval();
+  if (with_port) {
+    axi.port_reset(true);
+    port_in_reset_ = true;
+  }
+}
+
+void Env::release_reset() {
+  reset_n_ = true;
+  if (port_in_reset_) {
+    axi.port_reset(false);
+    port_in_reset_ = false;
+  }
+}
+
+void Env::reset(uint32_t cycles, bool with_port) {
+  assert_reset(with_port);
+  run(cycles);
+  release_reset();
+}
+
+uint32_t Env::read(uint32_t offset, bool* slverr) {
+  top_->paddr_i = offset;
+  top_->pwrite_i = 0;
+  top_->pwdata_i = 0;
+  top_->pstrb_i = 0;
+  top_->psel_i = 1;
+  top_->penable_i = 0;
+  tick();
+  top_->penable_i = 1;
+  uint32_t waits = 0;
+  for (;;) {
+    tick();
+    if (apb_ready_) {
+      break;
+    }
+    if (++waits > kApbGiveUp) {
+      top_->psel_i = 0;
+      top_->penable_i = 0;
+      failures.fail(cycle_, format("APB: read of 0x%03x got no PREADY in %u cycles", offset, kApbGiveUp));
+      return 0;
+    }
+  }
+  top_->psel_i = 0;
+  top_->penable_i = 0;
+  if (waits > kApbWaitLimit) {
+    failures.fail(cycle_, format("APB: read of 0x%03x took %u wait states", offset, waits));
+  }
+  if (slverr) {
+    *slverr = apb_error_;
+  } else if (apb_error_) {
+    failures.fail(cycle_, format("APB: read of 0x%03x answered PSLVERR", offset));
+  }
+  return apb_data_;
+}
+
+void Env::write(uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr) {
+  top_->paddr_i = offset;
+  top_->pwrite_i = 1;
+  top_->pwdata_i = value;
+  top_->pstrb_i = strobes;
+  top_->psel_i = 1;
+  top_->penable_i = 0;
+  tick();
+  top_->penable_i = 1;
+  uint32_t waits = 0;
+  for (;;) {
+    tick();
+    if (apb_ready_) {
+      break;
+    }
+    if (++waits > kApbGiveUp) {
+      top_->psel_i = 0;
+      top_->penable_i = 0;
+      failures.fail(cycle_, format("APB: write of 0x%03x got no PREADY in %u cycles", offset, kApbGiveUp));
+      return;
+    }
+  }
+  top_->psel_i = 0;
+  top_->penable_i = 0;
+  top_->pwrite_i = 0;
+  if (waits > kApbWaitLimit) {
+    failures.fail(cycle_, format("APB: write of 0x%03x took %u wait states", offset, waits));
+  }
+  if (slverr) {
+    *slverr = apb_error_;
+  } else if (apb_error_) {
+    failures.fail(cycle_, format("APB: write of 0x%03x answered PSLVERR", offset));
+  }
+}
+
+void Env::hang(const std::string& what) {
+  failures.fail(cycle_, "WATCHDOG " + what);
+  std::printf("%s", axi.dump().c_str());
+  if (!in_hang_ && reset_n_) {
+    in_hang_ = true;
+    uint32_t status = read(tmk::reg::kStatus);
+    uint32_t interrupts = read(tmk::reg::kIntStatus);
+    uint32_t records = read(tmk::reg::kRecAck);
+    uint32_t sequence = read(tmk::reg::kSeq);
+    std::printf("  block: STATUS 0x%02x INT_STATUS 0x%x REC_ACK 0x%x SEQ %u irq_o %d\n", status, interrupts, records,
+                sequence, irq());
+    in_hang_ = false;
+  }
+}
+
+bool Env::wait(const std::function<bool()>& until, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!until()) {
+    if (cycle_ - start >= limit) {
+      hang(format("%s not reached in %llu cycles", what.c_str(), static_cast<unsigned long long>(limit)));
+      return false;
+    }
+    // A frame with work outstanding never goes this long without an AXI handshake
+    if (axi.has_current() && cycle_ - std::max(start, axi.last_activity()) >= kQuietLimit) {
+      hang(format("%s: no AXI handshake for %llu cycles", what.c_str(), static_cast<unsigned long long>(kQuietLimit)));
+      return false;
+    }
+    tick();
+  }
+  return true;
+}
+
+bool Env::wait_status(uint32_t mask, bool set, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  for (;;) {
+    uint32_t status = read(tmk::reg::kStatus);
+    if (set ? (status & mask) == mask : (status & mask) == 0) {
+      return true;
+    }
+    if (cycle_ - start >= limit) {
+      hang(format("%s not reached in %llu cycles (STATUS 0x%02x)", what.c_str(), static_cast<unsigned long long>(limit),
+                  status));
+      return false;
+    }
+    run(16);
+  }
+}
+
+bool Env::wait_interrupt(uint64_t limit, uint32_t& int_status) {
+  if (!wait([this] { return irq(); }, limit, "irq_o")) {
+    return false;
+  }
+  int_status = read(tmk::reg::kIntStatus);
+  write(tmk::reg::kIntStatus, int_status);
+  return true;
+}
+
+Record Env::read_record(int index) {
+  uint32_t base = index ? tmk::reg::kRecord1 : tmk::reg::kRecord0;
+  Record r;
+  r.seq = read(base + 0x00);
+  r.cause = read(base + 0x04);
+  r.config_errors = read(base + 0x08);
+  r.cycles = read(base + 0x0C);
+  r.read_bursts = read(base + 0x10);
+  r.write_bursts = read(base + 0x14);
+  r.miss_left = read(base + 0x18);
+  r.miss_right = read(base + 0x1C);
+  r.invalid = read(base + 0x20);
+  return r;
+}
+
+}  // namespace tb

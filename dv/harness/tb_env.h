@@ -1,0 +1,106 @@
+// Verilator clocking, APB driver and frame bookkeeping of the top-level harness
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "tb_axi.h"
+#include "tb_util.h"
+
+class Vtmk_tb;
+class VerilatedContext;
+
+namespace tb {
+
+// Interrupt status bits
+constexpr uint32_t kIntDone = 1u << 0;
+constexpr uint32_t kIntError = 1u << 1;
+constexpr uint32_t kIntOverrun = 1u << 2;
+
+// STATUS bits
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusAborting = 1u << 1;
+constexpr uint32_t kStatusPending = 1u << 2;
+constexpr uint32_t kStatusIdle = 1u << 3;
+constexpr uint32_t kStatusHold = 1u << 4;
+
+// CTRL bits
+constexpr uint32_t kCtrlStart = 1u << 0;
+constexpr uint32_t kCtrlAbort = 1u << 1;
+
+struct Record {
+  uint32_t seq = 0;
+  uint32_t cause = 0;
+  uint32_t config_errors = 0;
+  uint32_t cycles = 0;
+  uint32_t read_bursts = 0;
+  uint32_t write_bursts = 0;
+  uint32_t miss_left = 0;
+  uint32_t miss_right = 0;
+  uint32_t invalid = 0;
+};
+
+class Env {
+ public:
+  Env(int argc, char** argv, uint64_t seed);
+  ~Env();
+
+  Failures failures;
+  TbMemory memory;
+  AxiMemory axi;
+  // A rising irq_o closes the memory model's current frame
+  bool split_on_irq = true;
+
+  uint64_t cycle() const { return cycle_; }
+  bool irq() const;
+  bool in_reset() const { return !reset_n_; }
+
+  // One clock period with the current inputs
+  void tick();
+  void run(uint64_t cycles);
+
+  // rst_ni low for some cycles, optionally with the interconnect port. It is
+  // released so that the next tick is the first cycle after reset.
+  void reset(uint32_t cycles, bool with_port);
+  void assert_reset(bool with_port);
+  void release_reset();
+
+  // Blocking APB accesses, starting in the next cycle
+  uint32_t read(uint32_t offset, bool* slverr = nullptr);
+  void write(uint32_t offset, uint32_t value, uint32_t strobes = 0xF, bool* slverr = nullptr);
+
+  // Ticks until the condition holds. A time-out fails with the state of the queues.
+  bool wait(const std::function<bool()>& until, uint64_t limit, const std::string& what);
+  // Ticks until STATUS shows every bit of mask set (or clear), polling
+  bool wait_status(uint32_t mask, bool set, uint64_t limit, const std::string& what);
+
+  // Waits for irq_o, clears INT_STATUS and returns the value that was read. A
+  // rising irq_o also closes the memory model's current frame.
+  bool wait_interrupt(uint64_t limit, uint32_t& int_status);
+  Record read_record(int index);
+  uint64_t last_irq_rise() const { return irq_rise_cycle_; }
+
+  // Stops a test that cannot continue; the state of the queues is printed
+  void hang(const std::string& what);
+  bool sva_failed() const;
+
+ private:
+  void sample_and_clock();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtmk_tb> top_;
+  uint64_t cycle_ = 0;
+  bool reset_n_ = false;
+  bool port_in_reset_ = false;
+  bool previous_irq_ = false;
+  uint64_t irq_rise_cycle_ = 0;
+  bool apb_ready_ = false;
+  bool apb_error_ = false;
+  uint32_t apb_data_ = 0;
+  bool sva_reported_ = false;
+  bool in_hang_ = false;
+};
+
+}  // namespace tb

@@ -1,0 +1,348 @@
+// Top-level harness: one test from the command line, or the test list
+#include <fcntl.h>
+#include <signal.h>
+#include <sys/stat.h>
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <set>
+#include <sstream>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "tb_tests.h"
+#include "verilated.h"
+
+namespace {
+
+void usage() {
+  std::printf(
+      "usage: tmk_harness [test options] | --list FILE --features FILE --known FILE --logs DIR [--jobs N] [--only NAMES]\n"
+      "test options:\n"
+      "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records\n"
+      "  --width W --height H --ndisp D --scene KIND --left-mesh KIND --right-mesh KIND --shift ROWS\n"
+      "  --seed N --memory ideal|random|fixed --layout plain|padded|page --frames N --back-to-back --vary\n"
+      "  --randomize (size, range, scene, meshes, layout and every register setting drawn from the seed)\n"
+      "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
+      "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
+      "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --timeout CYCLES\n");
+}
+
+bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
+  for (size_t i = 0; i < args.size(); ++i) {
+    const std::string& a = args[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= args.size()) {
+        std::printf("option %s needs a value\n", a.c_str());
+        std::exit(2);
+      }
+      return args[++i];
+    };
+    if (a.rfind("+", 0) == 0) {
+      continue;  // Verilator plusargs
+    } else if (a == "--name") {
+      o.name = value();
+    } else if (a == "--scenario") {
+      o.scenario = value();
+    } else if (a == "--width") {
+      o.width = std::atoi(value().c_str());
+    } else if (a == "--height") {
+      o.height = std::atoi(value().c_str());
+    } else if (a == "--ndisp") {
+      o.ndisp = std::atoi(value().c_str());
+    } else if (a == "--scene") {
+      o.scene = value();
+    } else if (a == "--left-mesh") {
+      o.left_mesh = value();
+    } else if (a == "--right-mesh") {
+      o.right_mesh = value();
+    } else if (a == "--shift") {
+      o.vertical_shift = std::atof(value().c_str());
+    } else if (a == "--seed") {
+      o.seed = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (a == "--memory") {
+      o.memory = value();
+    } else if (a == "--layout") {
+      o.layout = value();
+    } else if (a == "--frames") {
+      o.frames = std::atoi(value().c_str());
+    } else if (a == "--back-to-back") {
+      o.back_to_back = true;
+    } else if (a == "--vary") {
+      o.vary = true;
+    } else if (a == "--randomize") {
+      o.randomize = true;
+    } else if (a == "--error") {
+      o.errors.push_back(value());
+    } else if (a == "--pending") {
+      o.pending = true;
+    } else if (a == "--reset-order") {
+      o.reset_order = value();
+    } else if (a == "--set") {
+      o.settings.push_back(value());
+    } else if (a == "--compare") {
+      o.compare = value();
+    } else if (a == "--limit") {
+      o.limit = std::atof(value().c_str());
+    } else if (a == "--accuracy") {
+      o.accuracy = true;
+    } else if (a == "--refine-check") {
+      o.refine_check = true;
+    } else if (a == "--timeout") {
+      o.timeout = std::strtoull(value().c_str(), nullptr, 0);
+    } else {
+      std::printf("unknown option %s\n", a.c_str());
+      return false;
+    }
+  }
+  return true;
+}
+
+std::vector<std::string> words(const std::string& line) {
+  std::istringstream in(line);
+  std::vector<std::string> out;
+  std::string word;
+  while (in >> word) {
+    out.push_back(word);
+  }
+  return out;
+}
+
+struct ListedTest {
+  std::string name;
+  std::vector<std::string> features;
+  std::vector<std::string> args;
+};
+
+struct Running {
+  size_t index;
+  pid_t pid;
+  std::chrono::steady_clock::time_point started;
+};
+
+std::vector<std::string> split_commas(const std::string& text) {
+  std::vector<std::string> parts;
+  std::stringstream in(text);
+  std::string part;
+  while (std::getline(in, part, ',')) {
+    if (!part.empty()) {
+      parts.push_back(part);
+    }
+  }
+  return parts;
+}
+
+int run_list(const std::string& self, const std::map<std::string, std::string>& flags) {
+  auto flag = [&](const char* key) {
+    auto it = flags.find(key);
+    return it == flags.end() ? std::string() : it->second;
+  };
+  std::ifstream list_file(flag("--list"));
+  std::ifstream feature_file(flag("--features"));
+  std::ifstream known_file(flag("--known"));
+  std::string logs = flag("--logs");
+  if (!list_file || !feature_file || !known_file || logs.empty()) {
+    std::printf("FAIL: the test list, the feature list, the known-issue list and a log folder are all needed\n");
+    return 1;
+  }
+  mkdir(logs.c_str(), 0755);
+  int jobs = flag("--jobs").empty() ? 1 : std::max(1, std::atoi(flag("--jobs").c_str()));
+  long wall_limit = flag("--wall").empty() ? 1800 : std::atol(flag("--wall").c_str());
+  std::set<std::string> only;
+  for (const std::string& name : split_commas(flag("--only"))) {
+    only.insert(name);
+  }
+
+  std::set<std::string> built;
+  std::string line;
+  while (std::getline(feature_file, line)) {
+    std::vector<std::string> w = words(line.substr(0, line.find('#')));
+    built.insert(w.begin(), w.end());
+  }
+  std::map<std::string, std::string> known;
+  while (std::getline(known_file, line)) {
+    std::vector<std::string> w = words(line.substr(0, line.find('#')));
+    if (!w.empty()) {
+      known[w[0]] = line.substr(line.find(w[0]) + w[0].size());
+    }
+  }
+
+  std::vector<ListedTest> tests;
+  int line_number = 0;
+  bool list_ok = true;
+  while (std::getline(list_file, line)) {
+    ++line_number;
+    std::vector<std::string> w = words(line.substr(0, line.find('#')));
+    if (w.empty()) {
+      continue;
+    }
+    if (w.size() < 2) {
+      std::printf("FAIL: test list line %d has no feature column\n", line_number);
+      list_ok = false;
+      continue;
+    }
+    ListedTest test;
+    test.name = w[0];
+    test.features = split_commas(w[1]);
+    test.args.assign(w.begin() + 2, w.end());
+    tb::Options probe;
+    if (!parse_test(test.args, probe)) {
+      std::printf("FAIL: test list line %d does not parse\n", line_number);
+      list_ok = false;
+      continue;
+    }
+    if (only.empty() || only.count(test.name)) {
+      tests.push_back(test);
+    }
+  }
+  for (const auto& entry : known) {
+    bool listed = false;
+    for (const ListedTest& test : tests) {
+      listed |= test.name == entry.first;
+    }
+    if (!listed && only.empty()) {
+      std::printf("FAIL: known issue %s names no test of the list\n", entry.first.c_str());
+      list_ok = false;
+    }
+  }
+
+  std::vector<std::string> outcome(tests.size());
+  std::vector<size_t> queue;
+  for (size_t i = 0; i < tests.size(); ++i) {
+    std::string missing;
+    for (const std::string& feature : tests[i].features) {
+      if (!built.count(feature)) {
+        missing += (missing.empty() ? "" : ", ") + feature;
+      }
+    }
+    if (!missing.empty()) {
+      outcome[i] = "not run: feature " + missing + " not built";
+      std::printf("%-32s %s\n", tests[i].name.c_str(), outcome[i].c_str());
+    } else {
+      queue.push_back(i);
+    }
+  }
+
+  std::vector<Running> running;
+  size_t next = 0;
+  std::fflush(stdout);
+  while (next < queue.size() || !running.empty()) {
+    while (next < queue.size() && static_cast<int>(running.size()) < jobs) {
+      size_t index = queue[next++];
+      const ListedTest& test = tests[index];
+      std::string log = logs + "/" + test.name + ".log";
+      pid_t pid = fork();
+      if (pid == 0) {
+        int fd = open(log.c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
+        dup2(fd, 1);
+        dup2(fd, 2);
+        std::vector<std::string> args = {self, "--name", test.name};
+        args.insert(args.end(), test.args.begin(), test.args.end());
+        std::vector<char*> argv;
+        for (std::string& arg : args) {
+          argv.push_back(&arg[0]);
+        }
+        argv.push_back(nullptr);
+        execv(self.c_str(), argv.data());
+        _exit(127);
+      }
+      running.push_back({index, pid, std::chrono::steady_clock::now()});
+    }
+    std::this_thread::sleep_for(std::chrono::milliseconds(50));
+    for (size_t r = 0; r < running.size();) {
+      int status = 0;
+      pid_t done = waitpid(running[r].pid, &status, WNOHANG);
+      long seconds = std::chrono::duration_cast<std::chrono::seconds>(std::chrono::steady_clock::now() -
+                                                                        running[r].started)
+                         .count();
+      if (done == 0 && seconds > wall_limit) {
+        kill(running[r].pid, SIGKILL);
+        waitpid(running[r].pid, &status, 0);
+        outcome[running[r].index] = "FAIL (time-out after " + std::to_string(wall_limit) + " s)";
+      } else if (done == 0) {
+        ++r;
+        continue;
+      } else if (WIFEXITED(status) && WEXITSTATUS(status) == 0) {
+        outcome[running[r].index] = "PASS";
+      } else if (WIFEXITED(status)) {
+        outcome[running[r].index] = "FAIL (exit " + std::to_string(WEXITSTATUS(status)) + ")";
+      } else {
+        outcome[running[r].index] = "FAIL (signal " + std::to_string(WTERMSIG(status)) + ")";
+      }
+      const ListedTest& test = tests[running[r].index];
+      std::string& result = outcome[running[r].index];
+      if (known.count(test.name)) {
+        result = (result == "PASS" ? "PASS, listed as known issue:" : "KNOWN ISSUE " + result + ":") + known[test.name];
+      }
+      std::printf("%-32s %s (%ld s, %s/%s.log)\n", test.name.c_str(), result.c_str(), seconds, logs.c_str(),
+                  test.name.c_str());
+      std::fflush(stdout);
+      running.erase(running.begin() + static_cast<long>(r));
+    }
+  }
+
+  int passed = 0;
+  int failed = 0;
+  int known_failed = 0;
+  int not_run = 0;
+  for (const std::string& result : outcome) {
+    if (result.rfind("PASS", 0) == 0) {
+      ++passed;
+    } else if (result.rfind("KNOWN", 0) == 0) {
+      ++known_failed;
+    } else if (result.rfind("not run", 0) == 0) {
+      ++not_run;
+    } else {
+      ++failed;
+    }
+  }
+  std::printf("top-level tests: %d passed, %d failed, %d known issues, %d not run (feature not built)\n", passed, failed,
+              known_failed, not_run);
+  return (failed == 0 && list_ok) ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  // Logs stay complete when a test is killed at its wall-clock limit
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  std::vector<std::string> args(argv + 1, argv + argc);
+  if (!args.empty() && (args[0] == "--help" || args[0] == "-h")) {
+    usage();
+    return 0;
+  }
+  for (const std::string& arg : args) {
+    if (arg == "--list") {
+      std::map<std::string, std::string> flags;
+      for (size_t i = 0; i + 1 < args.size(); i += 2) {
+        flags[args[i]] = args[i + 1];
+      }
+      char self[4096];
+      ssize_t length = readlink("/proc/self/exe", self, sizeof self - 1);
+      if (length <= 0) {
+        std::printf("FAIL: cannot find the harness executable\n");
+        return 1;
+      }
+      self[length] = 0;
+      return run_list(self, flags);
+    }
+  }
+  tb::Options options;
+  if (!parse_test(args, options)) {
+    usage();
+    return 2;
+  }
+  uint64_t failures = tb::run_test(argc, argv, options);
+  if (failures) {
+    std::printf("FAIL %s: %llu failures\n", options.name.c_str(), static_cast<unsigned long long>(failures));
+    return 1;
+  }
+  std::printf("PASS %s\n", options.name.c_str());
+  return 0;
+}

@@ -1,0 +1,1281 @@
+// Top-level test scenarios
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+#include "tmk_model.h"
+#include "tmk_scene.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kRegionBase = 0x10000000;
+constexpr uint32_t kRegionSpan = 0x08000000;
+constexpr uint32_t kSlotAlign = 0x100000;
+constexpr uint32_t kIdValue = 0x544D4B01;
+constexpr uint32_t kStatusReset = 0x8;
+
+uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
+
+struct NamedRegister {
+  const char* name;
+  uint32_t offset;
+};
+
+const NamedRegister kNamedRegisters[] = {
+    {"OUTSIDE", 0x02C},       {"CENSUS_COUNT", 0x068},  {"WEIGHT_SHIFT", 0x06C},  {"WEIGHT_TABLE0", 0x070},
+    {"WEIGHT_TABLE1", 0x074}, {"WEIGHT_TABLE2", 0x078}, {"WEIGHT_TABLE3", 0x07C}, {"UNIQUENESS", 0x080},
+    {"LR_CTRL", 0x084},       {"POST_CTRL", 0x088},     {"CONF_CTRL", 0x08C},
+};
+
+std::vector<uint32_t> config_offsets() {
+  std::vector<uint32_t> offsets;
+  for (uint32_t offset = 0x020; offset <= 0x08C; offset += 4) {
+    offsets.push_back(offset);
+  }
+  for (uint32_t offset = 0x100; offset <= 0x15C; offset += 4) {
+    offsets.push_back(offset);
+  }
+  return offsets;
+}
+
+struct Plan {
+  int index = 0;
+  tmk::Config config;
+  tmk::SceneParams scene;
+  tmk::StereoFrame frame;
+  uint64_t start_cycle = 0;
+};
+
+uint32_t cause_of(const std::string& direction, const std::string& kind) {
+  bool write = direction == "wr";
+  bool decode = kind == "decerr";
+  if (write) {
+    return decode ? tmk::cause::kWriteDecerr : tmk::cause::kWriteSlverr;
+  }
+  return decode ? tmk::cause::kReadDecerr : tmk::cause::kReadSlverr;
+}
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> parts;
+  size_t start = 0;
+  for (;;) {
+    size_t end = text.find(separator, start);
+    parts.push_back(text.substr(start, end - start));
+    if (end == std::string::npos) {
+      return parts;
+    }
+    start = end + 1;
+  }
+}
+
+class Test {
+ public:
+  Test(int argc, char** argv, const Options& options)
+      : o_(options), env_(argc, argv, options.seed), random_(tmk::mix64(options.seed ^ 0x7E57)) {}
+
+  uint64_t run();
+
+ private:
+  // Frame preparation
+  Plan make_plan(int index);
+  void place(Plan& plan);
+  void apply_settings(tmk::Config& config);
+  void program(const tmk::Config& config);
+  void start(Plan& plan);
+  uint64_t frame_limit(const tmk::Config& config) const;
+
+  // Frame completion and checks
+  bool wait_end(const tmk::Config& config, Record& record, FrameTraffic*& traffic, bool acknowledge);
+  void check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts);
+  void check_coverage(const FrameTraffic& traffic);
+  uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
+  void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
+             const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence);
+  void measure_throughput(const Plan& plan, const Record& record, const FrameTraffic& traffic);
+  void measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity);
+  void check_accuracy();
+  bool run_until_traffic(uint64_t bursts, uint64_t limit);
+  void arm_errors(const Plan& plan, uint32_t& expected_cause);
+
+  void reset_and_probe(bool with_port);
+  void report_cover();
+  void expect(bool condition, const std::string& message) {
+    if (!condition) {
+      env_.failures.fail(env_.cycle(), message);
+    }
+  }
+  std::string describe(const Plan& plan) const;
+
+  // Scenarios
+  void scenario_frame();
+  void scenario_errors();
+  void scenario_reset();
+  void scenario_regs();
+  void scenario_config_checks();
+  void scenario_abort();
+  void scenario_overrun();
+  void scenario_records();
+
+  Options o_;
+  Env env_;
+  tmk::Random random_;
+  uint32_t seq_ = 0;
+  // Block, fixed-point model and double model, pooled over the frames
+  tmk::AccuracyCount accuracy_[3];
+};
+
+// ---------------------------------------------------------------------------
+// Preparation
+// ---------------------------------------------------------------------------
+
+void Test::apply_settings(tmk::Config& config) {
+  for (const std::string& setting : o_.settings) {
+    size_t equals = setting.find('=');
+    std::string name = setting.substr(0, equals);
+    std::string value = equals == std::string::npos ? "" : setting.substr(equals + 1);
+    if (name == "CENSUS" && value == "random") {
+      config.census_count = static_cast<uint32_t>(random_.range(1, tmk::kMaxCensusPoints));
+      for (int i = 0; i < tmk::kMaxCensusPoints; ++i) {
+        config.census_dx[i] = static_cast<int>(random_.range(-3, 3));
+        config.census_dy[i] = static_cast<int>(random_.range(-3, 3));
+      }
+      continue;
+    }
+    if (name == "WEIGHTS" && value == "random") {
+      for (int i = 0; i < tmk::kWeightEntries; ++i) {
+        config.weight_table[i] = static_cast<uint8_t>(random_.range(0, 7));
+      }
+      continue;
+    }
+    bool known = false;
+    for (const NamedRegister& reg : kNamedRegisters) {
+      if (name == reg.name) {
+        config.write_register(reg.offset, static_cast<uint32_t>(std::strtoul(value.c_str(), nullptr, 0)));
+        known = true;
+      }
+    }
+    if (!known) {
+      env_.failures.fail(0, "unknown register setting " + setting);
+    }
+  }
+}
+
+Plan Test::make_plan(int index) {
+  Plan plan;
+  plan.index = index;
+  int width = o_.width;
+  int height = o_.height;
+  int levels = o_.ndisp;
+  tmk::SceneKind kind = tmk::SceneKind::kMixed;
+  std::vector<std::string> scenes = split(o_.scene, ',');
+  if (!tmk::parse_scene_kind(scenes[static_cast<size_t>(index) % scenes.size()], kind)) {
+    env_.failures.fail(0, "unknown scene " + o_.scene);
+  }
+  if (o_.vary && index > 0) {
+    // Reconfiguration between frames: size, range and scene change
+    const int ndisps[] = {16, 64, 128, 32, 48};
+    const tmk::SceneKind kinds[] = {tmk::SceneKind::kSteps, tmk::SceneKind::kSlanted, tmk::SceneKind::kPeriodic,
+                                    tmk::SceneKind::kMixed, tmk::SceneKind::kFlat};
+    levels = ndisps[index % 5];
+    kind = kinds[index % 5];
+    if (index % 2) {
+      width = std::max(16, width / 2 / 16 * 16);
+      height = std::max(16, (height + 16) / 16 * 16);
+    }
+  }
+  tmk::Random draw(tmk::mix64(o_.seed * 7919 + static_cast<uint64_t>(index)));
+  if (o_.randomize) {
+    const tmk::SceneKind kinds[] = {tmk::SceneKind::kSlanted, tmk::SceneKind::kSteps, tmk::SceneKind::kPeriodic,
+                                    tmk::SceneKind::kFlat,    tmk::SceneKind::kGray,  tmk::SceneKind::kMixed};
+    width = 16 * static_cast<int>(draw.range(1, 12));
+    height = 16 * static_cast<int>(draw.range(1, 4));
+    levels = 16 * static_cast<int>(draw.range(1, 8));
+    kind = kinds[draw.range(0, 5)];
+  }
+  plan.scene.width = width;
+  plan.scene.height = height;
+  plan.scene.levels = levels;
+  plan.scene.kind = kind;
+  plan.scene.seed = o_.seed * 1000 + static_cast<uint64_t>(index);
+  plan.scene.vertical_shift = o_.vertical_shift;
+  if (!tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh) ||
+      !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh)) {
+    env_.failures.fail(0, "unknown mesh kind " + o_.left_mesh + " or " + o_.right_mesh);
+  }
+  if (o_.randomize) {
+    const tmk::MeshKind meshes[] = {tmk::MeshKind::kIdentity, tmk::MeshKind::kRadial, tmk::MeshKind::kVertical,
+                                    tmk::MeshKind::kOutside, tmk::MeshKind::kExtreme};
+    plan.scene.left_mesh = meshes[draw.range(0, 4)];
+    plan.scene.right_mesh = meshes[draw.range(0, 4)];
+    plan.scene.vertical_shift = static_cast<double>(draw.range(0, 40));
+  }
+  plan.frame = tmk::render_scene(plan.scene);
+  plan.config = tmk::Config::for_frame(static_cast<uint32_t>(width), static_cast<uint32_t>(height),
+                                       static_cast<uint32_t>(levels));
+  apply_settings(plan.config);
+  if (o_.randomize) {
+    tmk::Config& c = plan.config;
+    c.outside_policy = static_cast<uint32_t>(draw.range(0, 1));
+    if (draw.range(0, 1)) {
+      c.census_count = static_cast<uint32_t>(draw.range(1, tmk::kMaxCensusPoints));
+      for (int i = 0; i < tmk::kMaxCensusPoints; ++i) {
+        c.census_dx[i] = static_cast<int>(draw.range(-3, 3));
+        c.census_dy[i] = static_cast<int>(draw.range(-3, 3));
+      }
+    }
+    if (draw.range(0, 1)) {
+      for (int i = 0; i < tmk::kWeightEntries; ++i) {
+        c.weight_table[i] = static_cast<uint8_t>(draw.range(0, 7));
+      }
+    }
+    c.weight_shift = static_cast<uint32_t>(draw.range(0, 7));
+    c.uniqueness = draw.range(0, 1) ? static_cast<uint32_t>(draw.range(0, 255)) : 0;
+    c.lr_enable = draw.range(0, 1);
+    c.lr_threshold = static_cast<uint32_t>(draw.range(0, 3));
+    c.median_enable = draw.range(0, 1);
+    c.refine_enable = draw.range(0, 1);
+    c.conf_gain = static_cast<uint32_t>(draw.range(0, 7));
+  }
+  place(plan);
+  if (o_.randomize) {
+    const tmk::Config& c = plan.config;
+    std::printf("frame %d drawn: %s, outside %u, census %u points, shift %u, uniqueness %u, lr %d/%u, median %d, "
+                "refine %d, gain %u\n",
+                index, describe(plan).c_str(), c.outside_policy, c.census_count, c.weight_shift, c.uniqueness,
+                c.lr_enable, c.lr_threshold, c.median_enable, c.refine_enable, c.conf_gain);
+  }
+  return plan;
+}
+
+void Test::place(Plan& plan) {
+  tmk::Config& c = plan.config;
+  bool padded = o_.layout == "padded" || o_.layout == "page";
+  auto pad = [&](uint32_t stride) { return padded ? stride + 64 * static_cast<uint32_t>(random_.range(1, 4)) : stride; };
+  c.src_ly_stride = pad(c.src_ly_stride);
+  c.src_luv_stride = pad(c.src_luv_stride);
+  c.src_ry_stride = pad(c.src_ry_stride);
+  c.mesh_l_stride = pad(c.mesh_l_stride);
+  c.mesh_r_stride = pad(c.mesh_r_stride);
+  c.out_disp_stride = pad(c.out_disp_stride);
+  c.out_conf_stride = pad(c.out_conf_stride);
+
+  uint32_t largest = std::max(c.out_disp_stride, std::max(c.src_ly_stride, c.out_conf_stride)) * (c.height + 1);
+  uint32_t slot = roundup(largest + 8192, kSlotAlign);
+  uint32_t base = kRegionBase + static_cast<uint32_t>(plan.index % 2) * kRegionSpan;
+  uint32_t next = 0;
+  auto take = [&]() {
+    uint32_t address = base + slot * next++;
+    if (o_.layout == "page") {
+      // Rows start 64 to 192 bytes below a 4 KB boundary
+      address += 4096 - 64 * static_cast<uint32_t>(random_.range(1, 3));
+    }
+    return address;
+  };
+  c.src_ly_base = take();
+  c.src_luv_base = take();
+  c.src_ry_base = take();
+  c.mesh_l_base = take();
+  c.mesh_r_base = take();
+  c.out_disp_base = take();
+  c.out_conf_base = take();
+
+  const tmk::StereoFrame& f = plan.frame;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    env_.memory.write_block(c.src_ly_base + y * c.src_ly_stride, &f.left_y.pixels[y * c.width], c.width);
+    env_.memory.write_block(c.src_ry_base + y * c.src_ry_stride, &f.right_y.pixels[y * c.width], c.width);
+  }
+  for (uint32_t y = 0; y < c.height / 2; ++y) {
+    env_.memory.write_block(c.src_luv_base + y * c.src_luv_stride, &f.left_uv.pixels[y * c.width], c.width);
+  }
+  auto store_mesh = [&](const tmk::MeshGrid& mesh, uint32_t mesh_base, uint32_t stride) {
+    for (int m = 0; m < mesh.nodes_y; ++m) {
+      for (int n = 0; n < mesh.nodes_x; ++n) {
+        int32_t values[2] = {mesh.x(n, m), mesh.y(n, m)};
+        for (int k = 0; k < 2; ++k) {
+          uint32_t address = mesh_base + static_cast<uint32_t>(m) * stride + 8u * static_cast<uint32_t>(n) + 4u * k;
+          for (int b = 0; b < 4; ++b) {
+            env_.memory.write_byte(address + b, static_cast<uint8_t>(static_cast<uint32_t>(values[k]) >> (8 * b)));
+          }
+        }
+      }
+    }
+  };
+  store_mesh(f.left_mesh, c.mesh_l_base, c.mesh_l_stride);
+  store_mesh(f.right_mesh, c.mesh_r_base, c.mesh_r_stride);
+}
+
+void Test::program(const tmk::Config& config) {
+  for (uint32_t offset : config_offsets()) {
+    uint32_t value = 0;
+    config.read_register(offset, value);
+    env_.write(offset, value);
+  }
+}
+
+void Test::start(Plan& plan) {
+  env_.axi.queue_frame(plan.config);
+  env_.write(tmk::reg::kCtrl, kCtrlStart);
+  plan.start_cycle = env_.cycle();
+}
+
+uint64_t Test::frame_limit(const tmk::Config& config) const {
+  if (o_.timeout) {
+    return o_.timeout;
+  }
+  uint64_t groups = std::max<uint64_t>(2, config.ndisp / 16);
+  return static_cast<uint64_t>(config.width) * config.height * groups * 12 + 400000;
+}
+
+std::string Test::describe(const Plan& plan) const {
+  const tmk::Config& c = plan.config;
+  return format("%ux%u ndisp %u scene %s mesh %s/%s seed %llu frame %d", c.width, c.height, c.ndisp,
+                tmk::scene_kind_name(plan.scene.kind), tmk::mesh_kind_name(plan.scene.left_mesh),
+                tmk::mesh_kind_name(plan.scene.right_mesh), static_cast<unsigned long long>(o_.seed), plan.index);
+}
+
+void Test::reset_and_probe(bool with_port) {
+  env_.reset(8, with_port);
+  // APB access in the first cycle after reset
+  uint32_t id = env_.read(tmk::reg::kId);
+  expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusReset, format("STATUS after reset 0x%02x, expected 0x%02x", status, kStatusReset));
+  env_.write(tmk::reg::kIntEnable, kIntDone);
+  seq_ = 0;
+}
+
+bool Test::run_until_traffic(uint64_t bursts, uint64_t limit) {
+  return env_.wait(
+      [this, bursts] {
+        FrameTraffic* frame = env_.axi.current();
+        return frame && frame->read_bursts >= bursts;
+      },
+      limit, format("%llu read bursts of the running frame", static_cast<unsigned long long>(bursts)));
+}
+
+// ---------------------------------------------------------------------------
+// Completion and checks
+// ---------------------------------------------------------------------------
+
+bool Test::wait_end(const tmk::Config& config, Record& record, FrameTraffic*& traffic, bool acknowledge) {
+  traffic = nullptr;
+  uint32_t interrupts = 0;
+  if (!env_.wait_interrupt(frame_limit(config), interrupts)) {
+    return false;
+  }
+  if (!env_.axi.finished().empty()) {
+    traffic = env_.axi.finished().back().get();
+  }
+  expect(interrupts & kIntDone, format("interrupt without DONE, INT_STATUS 0x%x", interrupts));
+  int index = static_cast<int>(seq_ % 2);
+  uint32_t full = env_.read(tmk::reg::kRecAck);
+  expect(full & (1u << index), format("record %d not full after frame %u ended (REC_ACK 0x%x)", index, seq_, full));
+  record = env_.read_record(index);
+  expect(record.seq == seq_, format("record %d holds sequence %u, expected %u", index, record.seq, seq_));
+  expect(((interrupts & kIntError) != 0) == (record.cause != 0),
+         format("INT_STATUS 0x%x does not agree with cause 0x%x", interrupts, record.cause));
+  if (acknowledge) {
+    env_.write(tmk::reg::kRecAck, 1u << index);
+  }
+  ++seq_;
+  return true;
+}
+
+void Test::check_coverage(const FrameTraffic& traffic) {
+  const PlaneWindow* planes[2] = {&traffic.layout.disparity, &traffic.layout.confidence};
+  const std::vector<uint8_t>* counts[2] = {&traffic.disparity_count, &traffic.confidence_count};
+  for (int p = 0; p < 2; ++p) {
+    size_t missing = 0;
+    size_t first = SIZE_MAX;
+    for (size_t i = 0; i < counts[p]->size(); ++i) {
+      if ((*counts[p])[i] != 1) {
+        ++missing;
+        if (first == SIZE_MAX) {
+          first = i;
+        }
+      }
+    }
+    if (missing) {
+      uint32_t row_bytes = planes[p]->row_bytes;
+      env_.failures.fail(env_.cycle(),
+                         format("MISMATCH %s plane: %zu bytes not written exactly once, first at row %zu byte %zu (count %u)",
+                                planes[p]->name.c_str(), missing, first / row_bytes, first % row_bytes,
+                                (*counts[p])[first]));
+    }
+  }
+}
+
+void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
+  expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
+  expect(record.config_errors == 0, format("frame %u has REC_CFG_ERR 0x%x", record.seq, record.config_errors));
+  if (!traffic) {
+    env_.failures.fail(env_.cycle(), "no traffic record for the frame");
+    return;
+  }
+  check_coverage(*traffic);
+  if (exact_counts) {
+    expect(record.read_bursts == traffic->read_bursts,
+           format("REC_RD_BURSTS %u, memory saw %llu AR", record.read_bursts,
+                  static_cast<unsigned long long>(traffic->read_bursts)));
+    expect(record.write_bursts == traffic->write_bursts,
+           format("REC_WR_BURSTS %u, memory saw %llu AW", record.write_bursts,
+                  static_cast<unsigned long long>(traffic->write_bursts)));
+    expect(record.miss_left == traffic->left_lines && record.miss_right == traffic->right_lines,
+           format("REC_MISS_LEFT %u and REC_MISS_RIGHT %u, memory saw %llu left and %llu right line reads",
+                  record.miss_left, record.miss_right, static_cast<unsigned long long>(traffic->left_lines),
+                  static_cast<unsigned long long>(traffic->right_lines)));
+  }
+
+  tmk::FrameResult model;
+  try {
+    model = tmk::run_frame(plan.config, env_.memory);
+  } catch (const std::exception& error) {
+    env_.failures.fail(env_.cycle(), std::string("reference model stopped: ") + error.what());
+    return;
+  }
+  std::vector<uint16_t> disparity;
+  if (o_.compare != "none") {
+    uint64_t mismatches = compare(plan, model, disparity);
+    int lowest = 1 << 16;
+    int highest = -1;
+    for (size_t i = 0; i < model.winner.size(); ++i) {
+      lowest = std::min<int>(lowest, model.winner[i]);
+      highest = std::max<int>(highest, model.winner[i]);
+    }
+    std::printf("compare %s: %llu mismatching pixels of %u (model: %u invalid, winners %d to %d)\n",
+                describe(plan).c_str(), static_cast<unsigned long long>(mismatches),
+                plan.config.width * plan.config.height, model.invalid_count, lowest, highest);
+    if (o_.compare == "all") {
+      expect(record.invalid == model.invalid_count,
+             format("REC_INVALID %u, model has %u invalid pixels", record.invalid, model.invalid_count));
+    }
+  }
+  if (o_.refine_check && (plan.config.median_enable || !plan.config.refine_enable || o_.compare == "none")) {
+    env_.failures.fail(env_.cycle(), "the refinement check needs REFINE on, MEDIAN off and the output compared");
+  } else if (o_.refine_check) {
+    tmk::RefinementReport report = tmk::check_refinement(model, disparity.data());
+    std::printf("RESULT refinement: %zu refined pixels checked, %zu beyond 1/16 pixel, largest error %.4f pixel\n",
+                report.checked_pixels, report.violations, report.largest_error);
+    expect(report.checked_pixels > 0, "refinement check saw no refined pixel");
+    expect(report.violations == 0, format("refinement off by more than 1/16 pixel at (%d, %d)", report.first_x,
+                                          report.first_y));
+  }
+  if (o_.accuracy) {
+    measure_accuracy(plan, model, disparity);
+  }
+  if (o_.limit > 0.0) {
+    measure_throughput(plan, record, *traffic);
+  }
+}
+
+uint64_t Test::compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity) {
+  const tmk::Config& c = plan.config;
+  int width = static_cast<int>(c.width);
+  int height = static_cast<int>(c.height);
+  std::vector<uint8_t> confidence(static_cast<size_t>(width) * height);
+  disparity.assign(static_cast<size_t>(width) * height, 0);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      size_t i = static_cast<size_t>(y) * width + x;
+      uint32_t address = c.out_disp_base + static_cast<uint32_t>(y) * c.out_disp_stride + 2u * static_cast<uint32_t>(x);
+      disparity[i] = static_cast<uint16_t>(env_.memory.read_byte(address) | (env_.memory.read_byte(address + 1) << 8));
+      confidence[i] = env_.memory.read_byte(c.out_conf_base + static_cast<uint32_t>(y) * c.out_conf_stride +
+                                            static_cast<uint32_t>(x));
+    }
+  }
+  bool with_confidence = o_.compare == "all";
+  uint64_t mismatches = 0;
+  std::vector<std::pair<int, int>> first;
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      size_t i = model.index(x, y);
+      bool bad = disparity[i] != model.disparity[i] || (with_confidence && confidence[i] != model.output_confidence[i]);
+      if (!bad) {
+        continue;
+      }
+      if (mismatches < 8) {
+        env_.failures.fail(env_.cycle(),
+                           format("MISMATCH pixel (%d, %d) of %s: expected disparity 0x%04x confidence %u, got 0x%04x and %u", x,
+                                  y, describe(plan).c_str(), model.disparity[i], model.output_confidence[i],
+                                  disparity[i], confidence[i]));
+      }
+      if (first.size() < 3) {
+        first.push_back({x, y});
+      }
+      ++mismatches;
+    }
+  }
+  if (mismatches) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %llu of %d pixels differ from the model",
+                                            static_cast<unsigned long long>(mismatches), width * height));
+    trace(plan, model, first, disparity, confidence);
+  }
+  return mismatches;
+}
+
+void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
+                 const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence) {
+  tmk::FrameResult probed;
+  try {
+    probed = tmk::run_frame(plan.config, env_.memory, pixels);
+  } catch (const std::exception& error) {
+    std::printf("     trace: model run with probes stopped: %s\n", error.what());
+  }
+  const tmk::Config& c = plan.config;
+  for (size_t k = 0; k < pixels.size(); ++k) {
+    int x = pixels[k].first;
+    int y = pixels[k].second;
+    size_t i = model.index(x, y);
+    int d1 = model.winner[i];
+    uint16_t got = disparity[i];
+    std::printf("     trace of (%d, %d), the model's planes (the block has no internal taps):\n", x, y);
+    std::printf("       rectified: left Y %u U %u V %u at (%.3f, %.3f) invalid %u, right Y %u at (%.3f, %.3f) invalid %u\n",
+                model.left_luma[i], model.left_u[i], model.left_v[i], model.left_px[i] / 64.0, model.left_py[i] / 64.0,
+                model.left_invalid[i], model.right_luma[i], model.right_px[i] / 64.0, model.right_py[i] / 64.0,
+                model.right_invalid[i]);
+    uint32_t right_code = x - d1 >= 0 ? model.right_code[model.index(x - d1, y)] : 0;
+    std::printf("       census: left 0x%06x, right at x-d1 0x%06x\n", model.left_code[i], right_code);
+    std::printf("       winner d1 %d, C1 %llu, C2 %llu (exists %u), uniqueness fail %u\n", d1,
+                static_cast<unsigned long long>(model.best_cost[i]), static_cast<unsigned long long>(model.second_cost[i]),
+                model.second_exists[i], model.unique_fail[i]);
+    std::printf("       refined %u (C(d1-1) %llu, C(d1+1) %llu) -> 0x%04x, confidence %u\n", model.refined[i],
+                static_cast<unsigned long long>(model.cost_minus[i]), static_cast<unsigned long long>(model.cost_plus[i]),
+                model.refined_disparity[i], model.confidence[i]);
+    int right_x = x - d1;
+    if (right_x >= 0) {
+      std::printf("       dR(x-d1) %u, left-right fail %u\n", model.right_disparity[model.index(right_x, y)],
+                  model.lr_fail[i]);
+    }
+    std::printf("       pre-median 0x%04x, output 0x%04x and %u; the block wrote 0x%04x and %u\n", model.pre_median[i],
+                model.disparity[i], model.output_confidence[i], got, confidence[i]);
+
+    std::string stage;
+    if (got == model.disparity[i]) {
+      stage = format("confidence only: C1 %llu C2 %llu gain %u", static_cast<unsigned long long>(model.best_cost[i]),
+                     static_cast<unsigned long long>(model.second_cost[i]), c.conf_gain);
+    } else if (got == tmk::kInvalidDisparity) {
+      stage = "the block marked a pixel invalid that the model keeps: validity (uniqueness, outside flags, left-right)";
+    } else if (model.disparity[i] == tmk::kInvalidDisparity) {
+      stage = format("the block kept a pixel that the model marks invalid (uniqueness %u, IL %u, IR %u, left-right %u)",
+                     model.unique_fail[i], model.left_invalid[i], right_x >= 0 ? model.right_invalid[model.index(right_x, y)] : 0,
+                     model.lr_fail[i]);
+    } else if (got == model.pre_median[i]) {
+      stage = "the block wrote the pre-median value: median";
+    } else if (std::abs(static_cast<int>(got) - 16 * d1) <= 8) {
+      stage = "winner agrees, sub-pixel value differs: refinement";
+    } else {
+      stage = format("winner differs (model %d, block near %d): aggregation or selection", d1, (got + 8) / 16);
+    }
+    std::printf("       likely stage: %s\n", stage.c_str());
+
+    for (const tmk::Probe& probe : probed.probes) {
+      if (probe.x != x || probe.y != y || probe.horizontal.empty()) {
+        continue;
+      }
+      int other = std::min<int>((got + 8) / 16, static_cast<int>(probe.horizontal.size()) - 1);
+      std::printf("       H(d1=%d) %llu, H(%d) %llu, V(d1) %u, C(d1) %u\n", d1,
+                  static_cast<unsigned long long>(probe.horizontal[d1]), other,
+                  static_cast<unsigned long long>(probe.horizontal[other]), probe.vertical[d1], probe.cost[d1]);
+    }
+  }
+}
+
+void Test::measure_throughput(const Plan& plan, const Record& record, const FrameTraffic& traffic) {
+  const tmk::Config& c = plan.config;
+  uint32_t first = c.out_disp_base + 16 * c.out_disp_stride;
+  uint32_t last = c.out_disp_base + 63 * c.out_disp_stride + 2 * (c.width - 1);
+  auto a = traffic.watched.find(first);
+  auto b = traffic.watched.find(last);
+  if (a == traffic.watched.end() || b == traffic.watched.end()) {
+    env_.failures.fail(env_.cycle(), "throughput: the beats of pixels (0, 16) and (W-1, 63) were not both seen");
+    return;
+  }
+  double interval = static_cast<double>(b->second - a->second);
+  double per_pixel = interval / (48.0 * c.width);
+  double whole = static_cast<double>(record.cycles) / (static_cast<double>(c.width) * c.height);
+  uint64_t latency = traffic.first_write_cycle - plan.start_cycle;
+  std::printf("RESULT throughput %s: %.3f cycles per pixel over rows 16 to 63 (limit %.1f), whole frame %.3f, "
+              "latency %llu cycles\n",
+              describe(plan).c_str(), per_pixel, o_.limit, whole, static_cast<unsigned long long>(latency));
+  expect(per_pixel <= o_.limit, format("throughput %.3f cycles per pixel above the limit %.1f", per_pixel, o_.limit));
+}
+
+void Test::measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity) {
+  tmk::DoubleResult reference = tmk::run_double(plan.config, model);
+  tmk::AccuracyCount counts[3] = {tmk::count_accuracy(plan.frame, disparity.data()),
+                                  tmk::count_accuracy(plan.frame, model.disparity.data()),
+                                  tmk::count_accuracy(plan.frame, reference.disparity)};
+  for (int k = 0; k < 3; ++k) {
+    accuracy_[k].considered += counts[k].considered;
+    accuracy_[k].bad += counts[k].bad;
+    accuracy_[k].invalid += counts[k].invalid;
+    accuracy_[k].bad_valid += counts[k].bad_valid;
+  }
+  std::printf("accuracy %s: block %.2f%%, fixed-point model %.2f%%, double model %.2f%% bad of %zu pixels\n",
+              describe(plan).c_str(), 100.0 * counts[0].bad_rate(), 100.0 * counts[1].bad_rate(),
+              100.0 * counts[2].bad_rate(), counts[0].considered);
+}
+
+void Test::check_accuracy() {
+  const tmk::AccuracyCount& block = accuracy_[0];
+  std::printf("RESULT accuracy over %zu non-occluded pixels: block %.2f%% bad (%zu invalid), fixed-point model %.2f%%, "
+              "double model %.2f%% (limits 6%% and the double model + 1 point)\n",
+              block.considered, 100.0 * block.bad_rate(), block.invalid, 100.0 * accuracy_[1].bad_rate(),
+              100.0 * accuracy_[2].bad_rate());
+  expect(block.considered > 0, "accuracy: no non-occluded pixel was counted");
+  expect(block.bad_rate() <= 0.06, format("accuracy: %.2f%% bad pixels, limit 6%%", 100.0 * block.bad_rate()));
+  expect(block.bad_rate() <= accuracy_[2].bad_rate() + 0.01,
+         format("accuracy: %.2f%% bad, more than one point above the double model's %.2f%%", 100.0 * block.bad_rate(),
+                100.0 * accuracy_[2].bad_rate()));
+}
+
+void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
+  expected_cause = 0;
+  const tmk::Config& c = plan.config;
+  for (const std::string& text : o_.errors) {
+    std::vector<std::string> parts = split(text, ':');
+    if (parts.size() < 2) {
+      env_.failures.fail(0, "bad error rule " + text);
+      continue;
+    }
+    ErrorRule rule;
+    rule.write = parts[0] == "wr";
+    rule.response = parts[1] == "decerr" ? 3 : 2;
+    uint32_t row = c.height / 2;
+    if (parts.size() > 2 && parts[2].rfind("burst=", 0) == 0) {
+      rule.by_address = false;
+      rule.burst_index = std::strtoull(parts[2].c_str() + 6, nullptr, 0);
+    } else if (parts.size() > 2 && parts[2].rfind("row=", 0) == 0) {
+      row = static_cast<uint32_t>(std::strtoul(parts[2].c_str() + 4, nullptr, 0));
+    }
+    if (rule.by_address) {
+      uint32_t base = rule.write ? c.out_disp_base + row * c.out_disp_stride : c.src_ly_base + row * c.src_ly_stride;
+      rule.low = base;
+      rule.high = base + (rule.write ? 2 * c.width : c.width);
+    }
+    expected_cause |= cause_of(parts[0], parts[1]);
+    env_.axi.arm_error(rule);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Scenarios
+// ---------------------------------------------------------------------------
+
+void Test::scenario_frame() {
+  reset_and_probe(true);
+  std::vector<Plan> plans;
+  plans.push_back(make_plan(0));
+  program(plans[0].config);
+  if (o_.limit > 0.0) {
+    const tmk::Config& c = plans[0].config;
+    env_.axi.watch_address(c.out_disp_base + 16 * c.out_disp_stride);
+    env_.axi.watch_address(c.out_disp_base + 63 * c.out_disp_stride + 2 * (c.width - 1));
+  }
+  start(plans[0]);
+  for (int i = 0; i < o_.frames; ++i) {
+    bool next = i + 1 < o_.frames;
+    if (o_.back_to_back && next) {
+      plans.push_back(make_plan(i + 1));
+      if (!run_until_traffic(4, frame_limit(plans[i].config))) {
+        return;
+      }
+      // The working registers change under a running frame
+      program(plans[i + 1].config);
+      start(plans[i + 1]);
+      uint32_t status = env_.read(tmk::reg::kStatus);
+      expect(status & kStatusPending, format("START while a frame runs: STATUS 0x%02x without PENDING", status));
+    }
+    Record record;
+    FrameTraffic* traffic = nullptr;
+    if (!wait_end(plans[i].config, record, traffic, true)) {
+      return;
+    }
+    check_good(plans[i], record, traffic, !o_.back_to_back);
+    if (!o_.back_to_back && next) {
+      plans.push_back(make_plan(i + 1));
+      program(plans[i + 1].config);
+      start(plans[i + 1]);
+    }
+  }
+  if (o_.accuracy) {
+    check_accuracy();
+  }
+  env_.run(200);
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusIdle, format("STATUS 0x%02x after the last frame, expected IDLE only", status));
+  expect(env_.axi.quiet(), "memory model not quiet after the last frame");
+}
+
+void Test::scenario_errors() {
+  reset_and_probe(true);
+  Plan first = make_plan(0);
+  uint32_t expected_cause = 0;
+  arm_errors(first, expected_cause);
+  program(first.config);
+  start(first);
+  Plan second = make_plan(1);
+  if (o_.pending) {
+    if (!run_until_traffic(2, frame_limit(first.config))) {
+      return;
+    }
+    program(second.config);
+    start(second);
+  }
+  uint32_t first_seq = seq_;
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  if (!wait_end(first.config, record, traffic, !o_.pending)) {
+    return;
+  }
+  expect(env_.axi.all_errors_fired(), "an injected error never met a matching burst");
+  expect(record.cause == expected_cause,
+         format("failed frame has cause 0x%x, expected 0x%x", record.cause, expected_cause));
+  std::printf("error frame %u: cause 0x%x, %u AR and %u AW before the end\n", record.seq, record.cause,
+              record.read_bursts, record.write_bursts);
+  if (!o_.pending) {
+    program(second.config);
+    start(second);
+  }
+  Record good;
+  if (!wait_end(second.config, good, traffic, !o_.pending)) {
+    return;
+  }
+  check_good(second, good, traffic, !o_.pending);
+  if (o_.pending) {
+    // The failed frame's record must have survived the frame after it
+    Record kept = env_.read_record(static_cast<int>(first_seq % 2));
+    expect(kept.seq == first_seq && kept.cause == expected_cause,
+           format("record of the failed frame now holds sequence %u cause 0x%x", kept.seq, kept.cause));
+    env_.write(tmk::reg::kRecAck, 3);
+  }
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusIdle, format("STATUS 0x%02x after recovery, expected IDLE only", status));
+}
+
+void Test::scenario_reset() {
+  reset_and_probe(true);
+  Plan first = make_plan(0);
+  program(first.config);
+  start(first);
+  const tmk::Config& c = first.config;
+  uint64_t half_beats = static_cast<uint64_t>(c.height) * (2 * c.width + c.width) / 16 / 2;
+  bool reached = env_.wait(
+      [&] {
+        FrameTraffic* frame = env_.axi.current();
+        return frame && frame->write_beats >= half_beats;
+      },
+      frame_limit(c), "half of the frame's write beats");
+  if (!reached) {
+    return;
+  }
+  env_.run(static_cast<uint64_t>(random_.range(0, 40)));
+  if (o_.reset_order == "abort") {
+    env_.write(tmk::reg::kCtrl, kCtrlAbort);
+    if (!env_.wait_status(kStatusIdle, true, frame_limit(c), "STATUS.IDLE after ABORT")) {
+      return;
+    }
+    expect(env_.axi.quiet(), "STATUS.IDLE while the memory model still holds transactions:\n" + env_.axi.dump());
+    std::printf("abort then reset at cycle %llu\n", static_cast<unsigned long long>(env_.cycle()));
+    env_.axi.forget_frames();
+    env_.split_on_irq = false;
+    env_.assert_reset(false);
+    env_.run(6);
+    env_.release_reset();
+    env_.split_on_irq = true;
+  } else {
+    std::printf("port and block reset at cycle %llu\n%s", static_cast<unsigned long long>(env_.cycle()),
+                env_.axi.dump().c_str());
+    env_.assert_reset(true);
+    env_.axi.forget_frames();
+    env_.run(6);
+    env_.release_reset();
+  }
+  uint32_t id = env_.read(tmk::reg::kId);
+  expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusReset, format("STATUS after reset 0x%02x", status));
+  expect(env_.read(tmk::reg::kSeq) == 0, "SEQ not zero after reset");
+  expect(env_.read(tmk::reg::kRecAck) == 0, "REC_ACK not zero after reset");
+  env_.write(tmk::reg::kIntEnable, kIntDone);
+  seq_ = 0;
+
+  Plan second = make_plan(1);
+  program(second.config);
+  start(second);
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  if (!wait_end(second.config, record, traffic, true)) {
+    return;
+  }
+  check_good(second, record, traffic, true);
+}
+
+void Test::scenario_regs() {
+  reset_and_probe(true);
+  env_.write(tmk::reg::kIntEnable, 0);
+  tmk::Config defaults;
+  uint32_t fixed[][2] = {{tmk::reg::kId, kIdValue}, {tmk::reg::kCtrl, 0},     {tmk::reg::kStatus, kStatusReset},
+                         {tmk::reg::kIntStatus, 0}, {tmk::reg::kIntEnable, 0}, {tmk::reg::kRecAck, 0},
+                         {tmk::reg::kSeq, 0}};
+  for (auto& entry : fixed) {
+    uint32_t value = env_.read(entry[0]);
+    expect(value == entry[1], format("register 0x%03x reads 0x%08x after reset, expected 0x%08x", entry[0], value, entry[1]));
+  }
+  for (uint32_t offset : config_offsets()) {
+    uint32_t expected = 0;
+    defaults.read_register(offset, expected);
+    uint32_t value = env_.read(offset);
+    expect(value == expected, format("register 0x%03x reads 0x%08x after reset, expected 0x%08x", offset, value, expected));
+  }
+  for (uint32_t record = 0; record < 2; ++record) {
+    for (uint32_t word = 0; word < 9; ++word) {
+      uint32_t offset = 0x200 + 0x40 * record + 4 * word;
+      uint32_t value = env_.read(offset);
+      expect(value == 0, format("record register 0x%03x reads 0x%08x after reset", offset, value));
+    }
+  }
+
+  // Field masks of the working registers
+  tmk::Config shadow;
+  const uint32_t patterns[] = {0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A,
+                               static_cast<uint32_t>(random_.next()), static_cast<uint32_t>(random_.next())};
+  for (uint32_t pattern : patterns) {
+    for (uint32_t offset : config_offsets()) {
+      env_.write(offset, pattern);
+      shadow.write_register(offset, pattern);
+    }
+    for (uint32_t offset : config_offsets()) {
+      uint32_t expected = 0;
+      shadow.read_register(offset, expected);
+      uint32_t value = env_.read(offset);
+      expect(value == expected, format("register 0x%03x: wrote 0x%08x, read 0x%08x, expected 0x%08x", offset, pattern,
+                                       value, expected));
+    }
+  }
+
+  // Byte strobes
+  for (uint32_t strobes = 0; strobes < 16; ++strobes) {
+    uint32_t offset = tmk::reg::kSrcLyBase;
+    uint32_t old_value = env_.read(offset);
+    uint32_t value = static_cast<uint32_t>(random_.next());
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; ++b) {
+      if (strobes & (1u << b)) {
+        mask |= 0xFFu << (8 * b);
+      }
+    }
+    uint32_t merged = (old_value & ~mask) | (value & mask);
+    shadow.write_register(offset, merged);
+    uint32_t expected = 0;
+    shadow.read_register(offset, expected);
+    env_.write(offset, value, strobes);
+    uint32_t got = env_.read(offset);
+    expect(got == expected, format("PSTRB 0x%x write of 0x%08x over 0x%08x read 0x%08x, expected 0x%08x", strobes, value,
+                                   old_value, got, expected));
+  }
+
+  // Offsets outside the map
+  const uint32_t holes[] = {0x01C, 0x090, 0x0FC, 0x160, 0x1FC, 0x224, 0x23C, 0x264, 0x300, 0x800, 0xFFC};
+  for (uint32_t offset : holes) {
+    bool error = false;
+    uint32_t value = env_.read(offset, &error);
+    expect(error && value == 0, format("read of unmapped 0x%03x: PSLVERR %d data 0x%08x", offset, error, value));
+    env_.write(offset, 0xFFFFFFFF, 0xF, &error);
+    expect(error, format("write of unmapped 0x%03x without PSLVERR", offset));
+  }
+  for (uint32_t offset : config_offsets()) {
+    uint32_t expected = 0;
+    shadow.read_register(offset, expected);
+    uint32_t value = env_.read(offset);
+    expect(value == expected, format("register 0x%03x changed to 0x%08x by unmapped writes", offset, value));
+  }
+
+  // Read-only registers ignore writes without an error
+  const uint32_t read_only[] = {tmk::reg::kId, tmk::reg::kStatus, tmk::reg::kSeq, 0x200, 0x204, 0x220, 0x240, 0x260};
+  for (uint32_t offset : read_only) {
+    uint32_t before = env_.read(offset);
+    bool error = true;
+    env_.write(offset, ~before, 0xF, &error);
+    uint32_t after = env_.read(offset);
+    expect(!error && after == before, format("write to read-only 0x%03x: PSLVERR %d, 0x%08x became 0x%08x", offset, error,
+                                             before, after));
+  }
+
+  // Command bits need PSTRB[0]. A wrong start of the full-size reset
+  // configuration would show as BUSY.
+  env_.write(tmk::reg::kCtrl, kCtrlStart, 0xE);
+  env_.run(20);
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusIdle && env_.read(tmk::reg::kSeq) == 0,
+         format("CTRL.START with PSTRB[0] low started a frame (STATUS 0x%02x)", status));
+  expect(env_.read(tmk::reg::kCtrl) == 0, "CTRL does not read as zero");
+  expect(!env_.irq(), "irq_o high with nothing enabled");
+  env_.write(tmk::reg::kIntEnable, 0x7);
+  env_.run(3);
+  expect(!env_.irq(), "irq_o high with INT_STATUS zero");
+  expect(env_.read(tmk::reg::kIntEnable) == 0x7, "INT_ENABLE does not hold its three bits");
+  if (status & kStatusBusy) {
+    env_.write(tmk::reg::kCtrl, kCtrlAbort);
+    env_.wait_status(kStatusIdle, true, 2000000, "STATUS.IDLE after the unwanted start");
+  }
+}
+
+void Test::scenario_config_checks() {
+  reset_and_probe(true);
+  Plan base = make_plan(0);
+  using Mutation = std::function<void(tmk::Config&)>;
+  struct Variant {
+    const char* what;
+    Mutation change;
+  };
+  const std::vector<Variant> variants = {
+      {"width 0", [](tmk::Config& c) { c.width = 0; }},
+      {"width 24", [](tmk::Config& c) { c.width = 24; }},
+      {"width 1296", [](tmk::Config& c) { c.width = 1296; }},
+      {"height 0", [](tmk::Config& c) { c.height = 0; }},
+      {"height 40", [](tmk::Config& c) { c.height = 40; }},
+      {"height 816", [](tmk::Config& c) { c.height = 816; }},
+      {"ndisp 0", [](tmk::Config& c) { c.ndisp = 0; }},
+      {"ndisp 24", [](tmk::Config& c) { c.ndisp = 24; }},
+      {"ndisp 144", [](tmk::Config& c) { c.ndisp = 144; }},
+      {"left luma base 0x20", [](tmk::Config& c) { c.src_ly_base += 0x20; }},
+      {"left luma stride below W", [](tmk::Config& c) { c.src_ly_stride = 0; }},
+      {"left chroma base 0x10", [](tmk::Config& c) { c.src_luv_base += 0x10; }},
+      {"left chroma stride 0x..20", [](tmk::Config& c) { c.src_luv_stride += 0x20; }},
+      {"right luma base 0x30", [](tmk::Config& c) { c.src_ry_base += 0x30; }},
+      {"right luma stride below W", [](tmk::Config& c) { c.src_ry_stride = 0; }},
+      {"left mesh base 0x08", [](tmk::Config& c) { c.mesh_l_base += 0x08; }},
+      {"left mesh stride 0", [](tmk::Config& c) { c.mesh_l_stride = 0; }},
+      {"right mesh base 0x38", [](tmk::Config& c) { c.mesh_r_base += 0x38; }},
+      {"right mesh stride 0x..08", [](tmk::Config& c) { c.mesh_r_stride += 0x08; }},
+      {"disparity base 0x02", [](tmk::Config& c) { c.out_disp_base += 0x02; }},
+      {"disparity stride W", [](tmk::Config& c) { c.out_disp_stride = c.width; }},
+      {"confidence base 0x04", [](tmk::Config& c) { c.out_conf_base += 0x04; }},
+      {"confidence stride 0", [](tmk::Config& c) { c.out_conf_stride = 0; }},
+      {"census count 0", [](tmk::Config& c) { c.census_count = 0; }},
+      {"census count 25", [](tmk::Config& c) { c.census_count = 25; }},
+      {"census point 0 DX -4", [](tmk::Config& c) { c.census_dx[0] = -4; }},
+      {"last census point DY 4", [](tmk::Config& c) { c.census_dy[c.census_count - 1] = 4; }},
+      {"census point 23 DX 7 with N 6 (legal)", [](tmk::Config& c) { c.census_dx[23] = 7; }},
+  };
+  for (const Variant& variant : variants) {
+    tmk::Config config = base.config;
+    variant.change(config);
+    uint32_t expected = tmk::check_config(config);
+    std::printf("configuration check: %s, model expects REC_CFG_ERR 0x%x\n", variant.what, expected);
+    program(config);
+    env_.axi.queue_frame(config);
+    env_.write(tmk::reg::kCtrl, kCtrlStart);
+    uint64_t reads_before = env_.axi.total_reads();
+    uint64_t writes_before = env_.axi.total_writes();
+    Record record;
+    FrameTraffic* traffic = nullptr;
+    if (!wait_end(config, record, traffic, true)) {
+      return;
+    }
+    if (expected == 0) {
+      Plan legal = base;
+      legal.config = config;
+      check_good(legal, record, traffic, true);
+      continue;
+    }
+    expect(record.cause == tmk::cause::kConfig,
+           format("%s: cause 0x%x, expected CONFIG only", variant.what, record.cause));
+    expect(record.config_errors == expected,
+           format("%s: REC_CFG_ERR 0x%x, expected 0x%x", variant.what, record.config_errors, expected));
+    expect(env_.axi.total_reads() == reads_before && env_.axi.total_writes() == writes_before &&
+               (!traffic || (traffic->read_bursts == 0 && traffic->write_bursts == 0)),
+           format("%s: a rejected frame made a memory access", variant.what));
+    expect(record.read_bursts == 0 && record.write_bursts == 0,
+           format("%s: rejected frame counts %u AR and %u AW", variant.what, record.read_bursts, record.write_bursts));
+  }
+  program(base.config);
+  start(base);
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  if (wait_end(base.config, record, traffic, true)) {
+    check_good(base, record, traffic, true);
+  }
+}
+
+void Test::scenario_abort() {
+  reset_and_probe(true);
+  Plan plan = make_plan(0);
+  program(plan.config);
+
+  // ABORT while idle, and START with ABORT in one write
+  for (uint32_t command : {kCtrlAbort, kCtrlAbort | kCtrlStart}) {
+    uint64_t reads = env_.axi.total_reads();
+    env_.write(tmk::reg::kCtrl, command);
+    env_.run(100);
+    uint32_t status = env_.read(tmk::reg::kStatus);
+    expect(status == kStatusIdle, format("CTRL 0x%x while idle: STATUS 0x%02x", command, status));
+    expect(env_.read(tmk::reg::kSeq) == 0 && env_.read(tmk::reg::kIntStatus) == 0 && env_.read(tmk::reg::kRecAck) == 0,
+           format("CTRL 0x%x while idle launched or ended a frame", command));
+    expect(env_.axi.total_reads() == reads, format("CTRL 0x%x while idle made a read", command));
+  }
+
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  auto aborted = [&](const char* what) {
+    if (!wait_end(plan.config, record, traffic, true)) {
+      return false;
+    }
+    expect(record.cause == tmk::cause::kAbort, format("%s: cause 0x%x, expected ABORT only", what, record.cause));
+    if (traffic) {
+      // Every byte of an aborted frame is written at most once and only inside the planes
+      for (uint8_t count : traffic->disparity_count) {
+        expect(count <= 1, format("%s: a disparity byte written twice", what));
+      }
+    }
+    return true;
+  };
+
+  // ABORT of a running frame
+  start(plan);
+  if (!run_until_traffic(4, frame_limit(plan.config))) {
+    return;
+  }
+  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  if (!aborted("ABORT while running")) {
+    return;
+  }
+
+  // ABORT while aborting adds no cause
+  start(plan);
+  if (!run_until_traffic(4, frame_limit(plan.config))) {
+    return;
+  }
+  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status & kStatusAborting, format("STATUS 0x%02x right after ABORT, ABORTING not seen (cover point)", status));
+  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  if (!aborted("ABORT while aborting")) {
+    return;
+  }
+
+  // ABORT cancels a pending start
+  start(plan);
+  if (!run_until_traffic(4, frame_limit(plan.config))) {
+    return;
+  }
+  env_.write(tmk::reg::kCtrl, kCtrlStart);
+  status = env_.read(tmk::reg::kStatus);
+  expect(status & kStatusPending, format("second START: STATUS 0x%02x without PENDING", status));
+  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  if (!aborted("ABORT with a pending start")) {
+    return;
+  }
+  env_.run(3000);
+  status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusIdle, format("cancelled start: STATUS 0x%02x, expected IDLE", status));
+  expect(env_.read(tmk::reg::kSeq) == seq_, "a cancelled start launched a frame");
+  expect(env_.axi.quiet(), "memory not quiet after the abort");
+
+  // START while aborting becomes pending and launches a good frame
+  start(plan);
+  if (!run_until_traffic(4, frame_limit(plan.config))) {
+    return;
+  }
+  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  Plan next = make_plan(1);
+  program(next.config);
+  start(next);
+  status = env_.read(tmk::reg::kStatus);
+  expect(status & kStatusPending, format("START while aborting: STATUS 0x%02x without PENDING", status));
+  if (!aborted("START while aborting")) {
+    return;
+  }
+  if (wait_end(next.config, record, traffic, true)) {
+    check_good(next, record, traffic, false);
+  }
+}
+
+void Test::scenario_overrun() {
+  reset_and_probe(true);
+  Plan first = make_plan(0);
+  Plan second = make_plan(1);
+  program(first.config);
+  start(first);
+  if (!run_until_traffic(4, frame_limit(first.config))) {
+    return;
+  }
+  program(second.config);
+  start(second);
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status & kStatusPending, format("START while running: STATUS 0x%02x without PENDING", status));
+  env_.write(tmk::reg::kCtrl, kCtrlStart);
+  uint32_t interrupts = env_.read(tmk::reg::kIntStatus);
+  expect(interrupts & kIntOverrun, format("third START: INT_STATUS 0x%x without OVERRUN", interrupts));
+
+  // OVERRUN raises irq_o when enabled and clears only with PSTRB[0]
+  env_.split_on_irq = false;
+  env_.write(tmk::reg::kIntEnable, kIntOverrun);
+  env_.run(2);
+  expect(env_.irq(), "irq_o low with OVERRUN set and enabled");
+  env_.write(tmk::reg::kIntStatus, kIntOverrun, 0xE);
+  expect(env_.read(tmk::reg::kIntStatus) & kIntOverrun, "INT_STATUS cleared by a write with PSTRB[0] low");
+  env_.write(tmk::reg::kIntStatus, kIntOverrun);
+  env_.run(2);
+  expect(!env_.irq(), "irq_o still high after OVERRUN was cleared");
+  bool done_early = env_.read(tmk::reg::kIntStatus) & kIntDone;
+  env_.write(tmk::reg::kIntEnable, kIntDone);
+  env_.split_on_irq = true;
+  expect(!done_early, "the first frame ended during the interrupt checks; lengthen the frame");
+
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  if (!wait_end(first.config, record, traffic, true)) {
+    return;
+  }
+  check_good(first, record, traffic, false);
+  if (!wait_end(second.config, record, traffic, true)) {
+    return;
+  }
+  check_good(second, record, traffic, false);
+  env_.run(3000);
+  expect(env_.read(tmk::reg::kSeq) == 2, "the dropped START launched a frame");
+  status = env_.read(tmk::reg::kStatus);
+  expect(status == kStatusIdle, format("STATUS 0x%02x after two frames", status));
+}
+
+void Test::scenario_records() {
+  reset_and_probe(true);
+  std::vector<Plan> plans;
+  std::vector<Record> records(2);
+  std::vector<FrameTraffic*> traffic(2, nullptr);
+  for (int i = 0; i < 2; ++i) {
+    plans.push_back(make_plan(i));
+    program(plans[i].config);
+    start(plans[i]);
+    if (!wait_end(plans[i].config, records[i], traffic[i], false)) {
+      return;
+    }
+    check_good(plans[i], records[i], traffic[i], true);
+    expect(records[i].cycles > 0 && records[i].cycles <= env_.last_irq_rise() - plans[i].start_cycle + 4,
+           format("REC_CYCLES %u outside (0, %llu]", records[i].cycles,
+                  static_cast<unsigned long long>(env_.last_irq_rise() - plans[i].start_cycle + 4)));
+    expect(records[i].miss_left > 0 && records[i].miss_right > 0, "REC_MISS_LEFT or REC_MISS_RIGHT is zero");
+  }
+  expect(env_.read(tmk::reg::kRecAck) == 3, "both records should be full");
+
+  // Both records full, so the next start holds
+  plans.push_back(make_plan(2));
+  program(plans[2].config);
+  start(plans[2]);
+  env_.run(3000);
+  uint32_t status = env_.read(tmk::reg::kStatus);
+  expect(status == (kStatusPending | kStatusHold), format("START with both records full: STATUS 0x%02x", status));
+  expect(env_.read(tmk::reg::kSeq) == 2, "a frame launched while its record was full");
+  expect(env_.axi.total_reads() == records[0].read_bursts + records[1].read_bursts, "memory traffic during HOLD");
+
+  // Acknowledge needs PSTRB[0]
+  env_.write(tmk::reg::kRecAck, 3, 0xE);
+  expect(env_.read(tmk::reg::kRecAck) == 3, "REC_ACK cleared by a write with PSTRB[0] low");
+  for (int i = 0; i < 2; ++i) {
+    Record again = env_.read_record(i);
+    expect(again.seq == static_cast<uint32_t>(i) && again.cause == 0 && again.cycles == records[i].cycles,
+           format("record %d changed while held", i));
+  }
+  env_.write(tmk::reg::kRecAck, 1);
+  Record record;
+  FrameTraffic* frame = nullptr;
+  if (!wait_end(plans[2].config, record, frame, true)) {
+    return;
+  }
+  check_good(plans[2], record, frame, true);
+  Record kept = env_.read_record(1);
+  expect(kept.seq == 1 && kept.cycles == records[1].cycles, "record 1 changed by frame 2");
+  env_.write(tmk::reg::kRecAck, 2);
+  expect(env_.read(tmk::reg::kRecAck) == 0, "REC_ACK not clear after acknowledging both");
+}
+
+void Test::report_cover() {
+  const AxiCover& c = env_.axi.cover();
+  std::printf("cover: %llu AR, %llu AW; stalls AR %llu AW %llu W %llu; %llu interleaved R beats, %llu bursts completed "
+              "ahead of older ones, %llu W beats ahead of their AW, %llu reads outstanding at most, %llu bursts ending "
+              "on a 4 KB boundary inside a row, %llu error responses\n",
+              static_cast<unsigned long long>(env_.axi.total_reads()), static_cast<unsigned long long>(env_.axi.total_writes()),
+              static_cast<unsigned long long>(c.ar_stalls), static_cast<unsigned long long>(c.aw_stalls),
+              static_cast<unsigned long long>(c.w_stalls), static_cast<unsigned long long>(c.interleaved_beats),
+              static_cast<unsigned long long>(c.reordered_bursts), static_cast<unsigned long long>(c.w_before_aw),
+              static_cast<unsigned long long>(c.most_reads), static_cast<unsigned long long>(c.page_splits),
+              static_cast<unsigned long long>(c.error_responses));
+  // Random memory timing must have exercised reordering and stalls once the
+  // block kept several reads in flight
+  if (o_.memory == "random" && env_.axi.total_reads() >= 64) {
+    expect(c.ar_stalls > 0 && c.w_stalls > 0, "cover: no AR or W ready stall under random memory timing");
+    expect(c.most_reads >= 2 && c.interleaved_beats > 0 && c.reordered_bursts > 0,
+           "cover: no overlapping reads, so no interleaving or reordering across IDs happened");
+  }
+  if (o_.layout == "page") {
+    expect(c.page_splits > 0, "cover: no write burst was split at a 4 KB boundary");
+  }
+  if (!o_.errors.empty()) {
+    expect(c.error_responses > 0, "cover: no error response was given");
+  }
+}
+
+uint64_t Test::run() {
+  MemoryTiming timing;
+  if (o_.memory == "ideal") {
+    timing.mode = MemoryTiming::Mode::kIdeal;
+  } else if (o_.memory == "fixed") {
+    timing.mode = MemoryTiming::Mode::kFixed;
+    timing.ready_drop = 0.25;
+    timing.valid_gap = 0.0;
+    timing.interleave = false;
+  } else if (o_.memory != "random") {
+    env_.failures.fail(0, "unknown memory mode " + o_.memory);
+  }
+  env_.axi.set_timing(timing);
+
+  std::printf("test %s: scenario %s, %dx%d, ndisp %d, scene %s, mesh %s/%s, memory %s, seed %llu\n", o_.name.c_str(),
+              o_.scenario.c_str(), o_.width, o_.height, o_.ndisp, o_.scene.c_str(), o_.left_mesh.c_str(),
+              o_.right_mesh.c_str(), o_.memory.c_str(), static_cast<unsigned long long>(o_.seed));
+  if (o_.scenario == "frame") {
+    scenario_frame();
+  } else if (o_.scenario == "errors") {
+    scenario_errors();
+  } else if (o_.scenario == "reset") {
+    scenario_reset();
+  } else if (o_.scenario == "regs") {
+    scenario_regs();
+  } else if (o_.scenario == "config") {
+    scenario_config_checks();
+  } else if (o_.scenario == "abort") {
+    scenario_abort();
+  } else if (o_.scenario == "overrun") {
+    scenario_overrun();
+  } else if (o_.scenario == "records") {
+    scenario_records();
+  } else {
+    env_.failures.fail(0, "unknown scenario " + o_.scenario);
+  }
+  env_.run(10);
+  report_cover();
+  if (env_.sva_failed() && env_.failures.count() == 0) {
+    env_.failures.fail(env_.cycle(), "an SVA assertion failed");
+  }
+  std::printf("%llu cycles simulated\n", static_cast<unsigned long long>(env_.cycle()));
+  return env_.failures.count();
+}
+
+}  // namespace
+
+uint64_t run_test(int argc, char** argv, const Options& options) {
+  Test test(argc, argv, options);
+  return test.run();
+}
+
+}  // namespace tb

@@ -1,0 +1,41 @@
+// Top-level test scenarios
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace tb {
+
+struct Options {
+  std::string name = "adhoc";
+  std::string scenario = "frame";
+  int width = 64;
+  int height = 32;
+  int ndisp = 32;
+  std::string scene = "mixed";
+  std::string left_mesh = "identity";
+  std::string right_mesh = "identity";
+  double vertical_shift = 40.0;
+  uint64_t seed = 1;
+  std::string memory = "random";
+  std::vector<std::string> errors;
+  std::string reset_order;
+  int frames = 1;
+  bool back_to_back = false;
+  bool vary = false;
+  bool randomize = false;
+  bool pending = false;
+  std::vector<std::string> settings;
+  std::string layout = "plain";
+  std::string compare = "all";
+  double limit = 0.0;
+  bool accuracy = false;
+  bool refine_check = false;
+  uint64_t timeout = 0;
+};
+
+// Runs one test in this process. Returns the number of failures.
+uint64_t run_test(int argc, char** argv, const Options& options);
+
+}  // namespace tb
