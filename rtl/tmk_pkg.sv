@@ -27,27 +27,27 @@ package tmk_pkg;
   } tmk_cfg_t;
 
   localparam tmk_cfg_t TmkDefaultCfg = '{
-    MaxWidth:       1280,
-    MaxHeight:      800,
-    MaxDisp:        128,
-    Lanes:          16,
-    Window:         31,
-    CensusPoints:   24,
-    CensusWindow:   7,
-    CensusRingRows: 8,
-    AggRingRows:    32,
-    CacheBytes:     16384,
-    CacheWays:      4,
-    LineBytes:      64,
-    LeftFifoDepth:  64,
-    RightFifoDepth: 32,
-    MeshRowBuffers: 3,
-    ReadIds:        16,
-    HistoryDepth:   256,
-    AxiAddrWidth:   32,
-    AxiDataWidth:   128,
-    AxiIdWidth:     4,
-    ApbAddrWidth:   12
+      MaxWidth: 1280,
+      MaxHeight: 800,
+      MaxDisp: 128,
+      Lanes: 16,
+      Window: 31,
+      CensusPoints: 24,
+      CensusWindow: 7,
+      CensusRingRows: 8,
+      AggRingRows: 32,
+      CacheBytes: 16384,
+      CacheWays: 4,
+      LineBytes: 64,
+      LeftFifoDepth: 64,
+      RightFifoDepth: 32,
+      MeshRowBuffers: 3,
+      ReadIds: 16,
+      HistoryDepth: 256,
+      AxiAddrWidth: 32,
+      AxiDataWidth: 128,
+      AxiIdWidth: 4,
+      ApbAddrWidth: 12
   };
 
   // Field widths of the types below, sized for the default configuration
@@ -190,34 +190,34 @@ package tmk_pkg;
   } tmk_census_point_t;
 
   typedef struct packed {
-    coord_t                                      width;
-    coord_t                                      height;
-    logic [DispWidth:0]                          ndisp;
-    logic                                        outside_invalid;
-    addr_t                                       ly_base;
-    addr_t                                       ly_stride;
-    addr_t                                       luv_base;
-    addr_t                                       luv_stride;
-    addr_t                                       ry_base;
-    addr_t                                       ry_stride;
-    addr_t                                       mesh_l_base;
-    addr_t                                       mesh_l_stride;
-    addr_t                                       mesh_r_base;
-    addr_t                                       mesh_r_stride;
-    addr_t                                       disp_base;
-    addr_t                                       disp_stride;
-    addr_t                                       conf_base;
-    addr_t                                       conf_stride;
-    logic [$clog2(CensusPointCount+1)-1:0]           census_count;
-    tmk_census_point_t [CensusPointCount-1:0]        census_point;
-    logic [2:0]                                  weight_shift;
-    wcode_t [WeightTableSize-1:0]                weight_table;
-    logic [7:0]                                  uniqueness;
-    logic                                        lr_enable;
-    logic [DispWidth-1:0]                        lr_threshold;
-    logic                                        median_enable;
-    logic                                        refine_enable;
-    logic [2:0]                                  conf_gain;
+    coord_t                                   width;
+    coord_t                                   height;
+    logic [DispWidth:0]                       ndisp;
+    logic                                     outside_invalid;
+    addr_t                                    ly_base;
+    addr_t                                    ly_stride;
+    addr_t                                    luv_base;
+    addr_t                                    luv_stride;
+    addr_t                                    ry_base;
+    addr_t                                    ry_stride;
+    addr_t                                    mesh_l_base;
+    addr_t                                    mesh_l_stride;
+    addr_t                                    mesh_r_base;
+    addr_t                                    mesh_r_stride;
+    addr_t                                    disp_base;
+    addr_t                                    disp_stride;
+    addr_t                                    conf_base;
+    addr_t                                    conf_stride;
+    logic [$clog2(CensusPointCount+1)-1:0]    census_count;
+    tmk_census_point_t [CensusPointCount-1:0] census_point;
+    logic [2:0]                               weight_shift;
+    wcode_t [WeightTableSize-1:0]             weight_table;
+    logic [7:0]                               uniqueness;
+    logic                                     lr_enable;
+    logic [DispWidth-1:0]                     lr_threshold;
+    logic                                     median_enable;
+    logic                                     refine_enable;
+    logic [2:0]                               conf_gain;
   } tmk_frame_cfg_t;
 
   // Error events and per-frame counter increments, one-cycle pulses
@@ -268,24 +268,24 @@ package tmk_pkg;
 
   // Taps are already clamped into the plane; x in texels of the plane
   typedef struct packed {
-    logic                  chroma;
-    coord_t                x0;
-    coord_t                x1;
-    coord_t                y0;
-    coord_t                y1;
-    logic [FracWidth-1:0]  frac_x;
-    logic [FracWidth-1:0]  frac_y;
-    logic                  outside;
+    logic                 chroma;
+    coord_t               x0;
+    coord_t               x1;
+    coord_t               y0;
+    coord_t               y1;
+    logic [FracWidth-1:0] frac_x;
+    logic [FracWidth-1:0] frac_y;
+    logic                 outside;
   } tmk_sample_t;
 
   // Texel order: 0 = (x0, y0), 1 = (x1, y0), 2 = (x0, y1), 3 = (x1, y1).
   // Luma uses bits 7:0; chroma carries U in 7:0 and V in 15:8.
   typedef struct packed {
-    logic                  chroma;
-    logic [3:0][15:0]      texel;
-    logic [FracWidth-1:0]  frac_x;
-    logic [FracWidth-1:0]  frac_y;
-    logic                  outside;
+    logic                 chroma;
+    logic [3:0][15:0]     texel;
+    logic [FracWidth-1:0] frac_x;
+    logic [FracWidth-1:0] frac_y;
+    logic                 outside;
   } tmk_quad_t;
 
   typedef struct packed {
@@ -324,10 +324,10 @@ package tmk_pkg;
   typedef struct packed {
     tmk_agg_word_t [WindowSize-1:0] word;
     logic [WindowSize-1:0]          row_valid;
-    coord_t                     xc;
-    coord_t                     y;
-    logic                       phantom;
-    logic                       frame_last;
+    coord_t                         xc;
+    coord_t                         y;
+    logic                           phantom;
+    logic                           frame_last;
   } tmk_agg_col_t;
 
   // ---------------------------------------------------------------------------
@@ -338,12 +338,12 @@ package tmk_pkg;
   // low for the steps that would form an output of row -1
   typedef struct packed {
     wcode_t [WindowSize-1:0] wh;
-    coord_t              out_x;
-    coord_t              out_y;
-    logic                out_valid;
-    logic                inv_left;
-    logic                inv_right;
-    logic                frame_last;
+    coord_t                  out_x;
+    coord_t                  out_y;
+    logic                    out_valid;
+    logic                    inv_left;
+    logic                    inv_right;
+    logic                    frame_last;
   } tmk_hside_t;
 
   // One column step: 31 left and right codes at column xc, vertical weights
@@ -351,20 +351,20 @@ package tmk_pkg;
     code_t [WindowSize-1:0]  code_left;
     code_t [WindowSize-1:0]  code_right;
     wcode_t [WindowSize-1:0] wv;
-    coord_t              xc;
-    coord_t              y;
-    logic                phantom;
-    tmk_hside_t          side;
+    coord_t                  xc;
+    coord_t                  y;
+    logic                    phantom;
+    tmk_hside_t              side;
   } tmk_col_pkt_t;
 
   // One disparity group of vertical sums, lanes in disparity order
   // col_weight is the column's vertical weight sum Sv, the same in every group
   typedef struct packed {
-    vsum_t [LaneCount-1:0]       vsum;
-    logic [ColWeightWidth-1:0]   col_weight;
-    logic [GroupWidth-1:0]   group;
-    logic                    group_last;
-    tmk_hside_t              side;
+    vsum_t [LaneCount-1:0]     vsum;
+    logic [ColWeightWidth-1:0] col_weight;
+    logic [GroupWidth-1:0]     group;
+    logic                      group_last;
+    tmk_hside_t                side;
   } tmk_vgroup_t;
 
   // One disparity group of horizontal sums for output pixel (x, y)
@@ -372,13 +372,13 @@ package tmk_pkg;
   typedef struct packed {
     hsum_t [LaneCount-1:0]       hsum;
     logic [TotalWeightWidth-1:0] total_weight;
-    logic [GroupWidth-1:0]   group;
-    logic                    group_last;
-    coord_t                  x;
-    coord_t                  y;
-    logic                    inv_left;
-    logic                    inv_right;
-    logic                    frame_last;
+    logic [GroupWidth-1:0]       group;
+    logic                        group_last;
+    coord_t                      x;
+    coord_t                      y;
+    logic                        inv_left;
+    logic                        inv_right;
+    logic                        frame_last;
   } tmk_hgroup_t;
 
   // ---------------------------------------------------------------------------
