@@ -1,0 +1,212 @@
+=====================
+Design review
+=====================
+
+The architecture plan was reviewed before any RTL was written. Each finding
+below is a case that the plan, as first written, got wrong. The table gives the
+failing case, its severity, what changed, and the test or run that covers it.
+A row that says "not run yet" names a test that is in the test plan but has
+not passed on the RTL.
+
+Plan review
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At the end of a 1280x800 frame the last column read is column 1279 of
+       row 799, so the last 15 outputs never get their horizontal weights and
+       the frame never ends. At the start, columns 0 to 14 of row 0 would form
+       outputs of a row -1. The census of the last three rows and columns is
+       never formed.
+     - high
+     - ``tmk_lbuf`` and ``tmk_cwgt`` add 15 phantom column steps at the frame
+       end, ``tmk_hagg`` drops the 15 row -1 outputs, and the census replicates
+       edges. Later units drain on ``frame_last``.
+     - Every top-level frame test (``path_16x16_d16`` up to
+       ``path_1280x48_d128_random``) checks the exact byte count and raster
+       order; ``unit-lbuf`` checks the packet count and the phantoms.
+   * - 2
+     - Left-right check at 128 levels with ``d1 = 127``: the right disparity of
+       ``x - 127`` left the 128-entry ring long before ``x`` is checked.
+     - high
+     - Final right disparities are a stream of their own into a 256-entry
+       history in ``tmk_post``, and a left result waits until its own column
+       is final on the right.
+     - ``lr_threshold_zero_d128``, ``lr_default_threshold`` and the
+       ``full_*`` tests; ``unit-post``.
+   * - 3
+     - Line buffer at centre row 100: the writer may fill row 117 into the
+       bank of row 85 while the reader still reads it, so a single-port bank
+       sees a read and a write in one pixel, which at 16 levels is one cycle.
+     - medium
+     - Pixel period ``P = max(G, 2)`` with a read slot and a write slot per
+       bank, reads first and a short write queue.
+     - ``unit-lbuf`` with random stalls at 16 to 128 levels;
+       ``formal-lbuf``.
+   * - 4
+     - A 320x240 frame with a 1024-byte disparity stride: a 16-beat burst of
+       the raster stream carries the end of row 0 and the start of row 1, so
+       row 1 lands in the padding of row 0.
+     - high
+     - Row ``y`` starts at ``base + y * stride``, and no burst crosses a row
+       end or a 4 KB boundary.
+     - ``path_padded_strides`` and ``path_page_edge_strides`` with the
+       memory model's write-once and bounds checks.
+   * - 5
+     - START with width, height and levels of 0 passes a "multiple of 16"
+       check and never ends. A census offset of -4 fits a 3-bit field.
+     - high
+     - Checks from 16 up, strides of at least one row, census offsets in
+       [-3, 3], and reset values that form a legal frame.
+     - ``regs_config_checks`` (each field in turn, then a correct frame);
+       ``regs_reset_values``.
+   * - 6
+     - Abort with ARVALID up and ARREADY low: dropping the VALID breaks AXI,
+       and not counting the burst lets its data land in the next frame. The
+       same holds for an AW.
+     - high
+     - A request counts as issued from the cycle its VALID rises. Abort blocks
+       only new VALIDs, and a burst with its AW up sends all its W beats.
+     - Stability assertions in every unit and in the harness; ``err_*``,
+       ``regs_abort_cases`` and ``unit-post`` aborts with AW up and W owed.
+   * - 7
+     - Reset with reads outstanding and an AW owed 11 W beats: after reset the
+       block cannot take the old responses or send the owed beats.
+     - high
+     - The interconnect port is reset with the block, or software aborts and
+       waits for IDLE before reset. The harness drops transactions in flight
+       on a port reset and tests both orders.
+     - ``reset_port_mid_frame``, ``reset_port_wide_reads`` and
+       ``reset_abort_idle_reset``; an APB read in the first cycle after reset in
+       every test.
+   * - 8
+     - An error in frame N with a START pending: frame N+1 launches at once
+       and overwrites the status of N. A second pending START is merged
+       silently.
+     - medium
+     - Two frame records with acknowledge (see case S3 below), and OVERRUN
+       for a START while one is pending.
+     - ``regs_records_hold``, ``regs_overrun_pending`` and
+       ``err_read_decerr_pending``.
+   * - 9
+     - The right-census window and the horizontal window each exceed what one
+       layout run can hold, so ``tmk_vagg`` and ``tmk_hagg`` cannot be laid out
+       whole.
+     - high
+     - The right-census window is split by lane and both units are rows of
+       lane slices, laid out slice by slice.
+     - ``make pnr PNR_UNIT=tmk_hagg_lane`` (see the README for its result).
+   * - 10
+     - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
+       cycles, so two buffers give 10.5 cycles per pixel.
+     - high
+     - The second cost is found in the streaming pass, so one group is taken
+       every cycle.
+     - ``unit-sel`` at full rate with an assertion on input stalls;
+       ``path_throughput_identity``.
+   * - 11
+     - Every array over 4,096 bits was mapped to single-port macros, including
+       windows that need 16 to 32 reads a cycle.
+     - medium
+     - Only ``tmk_ram_*`` instances become macros, and multi-read windows are
+       registers.
+     - ``make elab`` fails on an inferred memory over 4,096 bits.
+   * - 12
+     - Only one throughput strip was measured, so the 10-cycle limit with a
+       40-row mesh was never checked.
+     - medium
+     - Both strips run in CI.
+     - The two throughput tests.
+
+Second review
+=============
+
+A second reading of the plan against the requirements found four more cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With the invalid outside policy, a right mesh that maps output row 0 to
+       source row -1 flags the right pixels invalid, but the flag never reaches
+       the output. The clamped row looks like the true one, so the left pixel
+       finds a match and the left-right check passes on the same costs. A
+       disparity is written for a right sample that does not exist.
+     - high
+     - The output rule marks a pixel invalid when its own left flag or the
+       right flag of ``x - d1`` is set, with the left-right check on or off.
+       The right flag travels with each final right disparity into the
+       history.
+     - ``mesh_outside_invalid`` and ``mesh_extreme_invalid``;
+       ``unit-post``.
+   * - S2
+     - After an abort or an AXI error the fate of a pending START was open. A
+       driver that aborts before a reset could see the next frame launch and
+       have reads in flight when it asserts reset.
+     - medium
+     - ABORT cancels a pending start in every state, and an AXI error keeps
+       it. ``STATUS.IDLE`` is set only with no frame, no pending start and
+       nothing outstanding.
+     - ``regs_abort_cases``, ``reset_abort_idle_reset`` and ``unit-regs``.
+   * - S3
+     - A pending frame that fails at once (invalid configuration, or DECERR on
+       its first mesh read) ended within a microsecond of its predecessor and
+       replaced its status before the handler read it.
+     - medium
+     - Two frame records selected by the sequence number, each with an
+       acknowledge bit, and a launch waits while its record is full.
+     - ``regs_records_hold`` and ``err_read_decerr_pending``.
+   * - S4
+     - Throughput measured over a whole 48-row frame includes 18 rows that
+       need no input. A front end at 11 cycles per pixel would average 9.8 and
+       pass the 10-cycle limit.
+     - medium
+     - The figure is taken over 48 output rows in the middle of a 96-row frame
+       while source rows are still being read.
+     - The two throughput tests.
+
+RTL review
+==========
+
+A review of the finished RTL against the specification found two more faults.
+Both were fixed at the cause, and each directed case fails on the old RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A frame ends with a START pending, and an ABORT reaches ``CTRL`` in the
+       cycle the pending start launches. The ABORT cleared the pending bit but
+       the launch went ahead, so the frame ran although software had
+       cancelled it.
+     - medium
+     - The launch is blocked by an ABORT in the same cycle, and the
+       specification states the case.
+     - ``unit-regs``
+   * - R2
+     - A subordinate that raises AWREADY only after it sees WVALID, as AXI
+       allows. The write manager held WVALID until the AW handshake, so both
+       sides waited forever, and not even ABORT could end the frame.
+     - high
+     - W beats of a burst may go out from the cycle its AW is raised.
+     - ``unit-post`` with AWREADY after WVALID and after the last W beat
