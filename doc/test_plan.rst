@@ -102,6 +102,11 @@ error is given on every beat of the burst, a write error on its B response. The
 port reset drops every transaction in flight. Every READY is high in the first
 cycle after a port reset.
 
+With ``--aw-after-w`` (on top of any mode) the memory raises AWREADY for a
+burst only after it has seen WVALID of that burst, which AXI allows a
+subordinate to do. A block that waits for AWREADY before it drives W would hang
+here. In this mode AWREADY is also low in the first cycle after a port reset.
+
 Checks in every test
 ====================
 
@@ -232,6 +237,9 @@ disparity and validity only.
    * - ``path_throughput_identity``
      - path
      - Throughput with the identity mesh, limit 8.5 cycles per pixel
+   * - ``path_aw_after_w``
+     - path
+     - Random memory timing where AWREADY waits for WVALID of its burst (``--aw-after-w``). The frame must complete and match, and at least one W beat must be accepted ahead of its AW
    * - ``mesh_radial``
      - path, mesh
      - Radial lens meshes on both cameras
@@ -244,6 +252,12 @@ disparity and validity only.
    * - ``mesh_throughput_vertical``
      - path, mesh
      - Throughput with meshes moving sources up to 40 rows, limit 10 cycles per pixel
+   * - ``mesh_right_row_outside_lr``
+     - path, mesh, refine, conf, lr, median
+     - Outside policy invalid, the left mesh identity and the right mesh the identity moved up by one row (``rowup``), so output row 0 samples right row -1 and every ``IR`` of that row is set. Reset configuration otherwise. Besides the model comparison, every pixel of row 0 is read back and must be 0xFFFF with confidence 0 (``--expect-invalid-row 0``)
+   * - ``mesh_right_row_outside_nolr``
+     - path, mesh, refine, conf, median
+     - The same with the left-right check off (``LR_CTRL`` 0), so row 0 is invalid through ``IR`` alone
    * - ``census_random_pattern``, ``census_random_pattern_b``
      - path, census
      - Random census patterns of 1 to 24 points, random weight tables, distance shifts 2 and 0
@@ -300,7 +314,8 @@ Every test prints one ``cover:`` line with the counts below. A test with the
 ``random`` memory mode and at least 64 read bursts fails without an AR and a W
 stall, without two reads outstanding at once, or without interleaving and
 reordering. A ``page`` layout test fails without a split at a 4 KB boundary,
-and an error test fails when no error response was given.
+an error test fails when no error response was given, and a test with
+``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +329,7 @@ and an error test fails when no error response was given.
    * - Reads outstanding at once (the largest number is printed, up to 16)
      - every frame test
    * - W beat accepted before its AW
-     - printed only, because the block decides the order
+     - ``path_aw_after_w`` (checked). Printed only elsewhere, because there the block decides the order
    * - Write burst ending on a 4 KB boundary inside a row
      - ``path_page_edge_strides``, the 1280-wide tests
    * - Error response given, with the next START pending

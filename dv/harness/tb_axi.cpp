@@ -183,7 +183,7 @@ void AxiMemory::port_reset(bool asserted) {
     in_reset_ = false;
     // Every READY is high in the first cycle after reset
     drive_.ar_ready = true;
-    drive_.aw_ready = true;
+    drive_.aw_ready = !timing_.aw_after_w;
     drive_.w_ready = true;
   }
   previous_valid_ = false;
@@ -349,6 +349,15 @@ void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
       current_->first_write_cycle = cycle;
     }
   }
+}
+
+// Whether a W beat of the next AW has been accepted or is waiting on W. After
+// retire_writes, beats are left over only when no accepted AW needs them.
+bool AxiMemory::write_data_ahead(const AxiSample& s) const {
+  if (!write_data_.empty()) {
+    return true;
+  }
+  return write_address_.empty() && s.reset_n && s.w_valid && !s.w_ready;
 }
 
 void AxiMemory::store_beat(const WriteBurst& burst, uint32_t index, const WriteBeat& beat) {
@@ -542,6 +551,9 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   bool stalls = timing_.mode != MemoryTiming::Mode::kIdeal;
   drive_.ar_ready = !(stalls && chance(timing_.ready_drop));
   drive_.aw_ready = !(stalls && chance(timing_.ready_drop));
+  if (timing_.aw_after_w && !write_data_ahead(s)) {
+    drive_.aw_ready = false;
+  }
   drive_.w_ready = !(stalls && chance(timing_.ready_drop));
 
   bool gaps = timing_.mode == MemoryTiming::Mode::kRandom;

@@ -89,6 +89,8 @@ struct MemoryTiming {
   double ready_drop = 0.3;
   double valid_gap = 0.2;
   bool interleave = true;
+  // AWREADY only once WVALID of the burst has been seen
+  bool aw_after_w = false;
 };
 
 // Signals of the AXI port in one cycle, sampled before the rising edge
@@ -204,6 +206,7 @@ class AxiMemory {
   void retire_writes(uint64_t cycle);
   void store_beat(const WriteBurst& burst, uint32_t index, const WriteBeat& beat);
   void check_stable(const AxiSample& s, uint64_t cycle);
+  bool write_data_ahead(const AxiSample& s) const;
   void choose_read_beat(uint64_t cycle);
 
   TbMemory& memory_;

@@ -27,11 +27,12 @@ void usage() {
       "test options:\n"
       "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records\n"
       "  --width W --height H --ndisp D --scene KIND --left-mesh KIND --right-mesh KIND --shift ROWS\n"
-      "  --seed N --memory ideal|random|fixed --layout plain|padded|page --frames N --back-to-back --vary\n"
+      "  (mesh kinds of the model, and rowup: identity moved up by one source row)\n"
+      "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --randomize (size, range, scene, meshes, layout and every register setting drawn from the seed)\n"
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
-      "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --timeout CYCLES\n");
+      "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n");
 }
 
 bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
@@ -94,6 +95,16 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.accuracy = true;
     } else if (a == "--refine-check") {
       o.refine_check = true;
+    } else if (a == "--aw-after-w") {
+      o.aw_after_w = true;
+    } else if (a == "--expect-invalid-row") {
+      std::string row = value();
+      char* end = nullptr;
+      o.expect_invalid_row = static_cast<int>(std::strtol(row.c_str(), &end, 10));
+      if (row.empty() || *end != '\0' || o.expect_invalid_row < 0) {
+        std::printf("--expect-invalid-row needs a row number\n");
+        return false;
+      }
     } else if (a == "--timeout") {
       o.timeout = std::strtoull(value().c_str(), nullptr, 0);
     } else {
@@ -137,6 +148,9 @@ std::vector<std::string> split_commas(const std::string& text) {
   }
   return parts;
 }
+
+const std::set<std::string> kFeatureNames = {"regs",   "path", "mesh", "census", "refine",
+                                              "conf",   "lr",   "median", "errors", "reset"};
 
 int run_list(const std::string& self, const std::map<std::string, std::string>& flags) {
   auto flag = [&](const char* key) {
@@ -190,6 +204,12 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
     ListedTest test;
     test.name = w[0];
     test.features = split_commas(w[1]);
+    for (const std::string& feature : test.features) {
+      if (!kFeatureNames.count(feature)) {
+        std::printf("FAIL: test list line %d names an unknown feature %s\n", line_number, feature.c_str());
+        list_ok = false;
+      }
+    }
     test.args.assign(w.begin() + 2, w.end());
     tb::Options probe;
     if (!parse_test(test.args, probe)) {
@@ -304,6 +324,11 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
   }
   std::printf("top-level tests: %d passed, %d failed, %d known issues, %d not run (feature not built)\n", passed, failed,
               known_failed, not_run);
+  // A list that runs nothing has checked nothing
+  if (passed + failed + known_failed == 0) {
+    std::printf("FAIL: no test of the list ran\n");
+    return 1;
+  }
   return (failed == 0 && list_ok) ? 0 : 1;
 }
 

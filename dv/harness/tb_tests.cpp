@@ -52,8 +52,27 @@ struct Plan {
   tmk::Config config;
   tmk::SceneParams scene;
   tmk::StereoFrame frame;
+  std::string mesh_names[2];
   uint64_t start_cycle = 0;
 };
+
+// Meshes that the harness builds itself, on top of the model's kinds
+const char kMeshRowUp[] = "rowup";
+
+// Identity moved up by one source row, so output row 0 samples row -1 and is
+// outside, and every later row is inside
+tmk::MeshGrid row_up_mesh(int width, int height) {
+  tmk::MeshGrid mesh;
+  mesh.nodes_x = width / 16 + 1;
+  mesh.nodes_y = height / 16 + 1;
+  for (int m = 0; m < mesh.nodes_y; ++m) {
+    for (int n = 0; n < mesh.nodes_x; ++n) {
+      mesh.coords.push_back(1024 * n);
+      mesh.coords.push_back(1024 * m - 64);
+    }
+  }
+  return mesh;
+}
 
 uint32_t cause_of(const std::string& direction, const std::string& kind) {
   bool write = direction == "wr";
@@ -97,6 +116,7 @@ class Test {
   bool wait_end(const tmk::Config& config, Record& record, FrameTraffic*& traffic, bool acknowledge);
   void check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts);
   void check_coverage(const FrameTraffic& traffic);
+  void check_invalid_row(const Plan& plan);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
   void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
              const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence);
@@ -129,6 +149,7 @@ class Test {
   Env env_;
   tmk::Random random_;
   uint32_t seq_ = 0;
+  int invalid_rows_checked_ = 0;
   // Block, fixed-point model and double model, pooled over the frames
   tmk::AccuracyCount accuracy_[3];
 };
@@ -207,9 +228,17 @@ Plan Test::make_plan(int index) {
   plan.scene.kind = kind;
   plan.scene.seed = o_.seed * 1000 + static_cast<uint64_t>(index);
   plan.scene.vertical_shift = o_.vertical_shift;
-  if (!tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh) ||
-      !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh)) {
+  // A harness mesh is rendered as identity and replaced after rendering
+  bool row_up[2] = {o_.left_mesh == kMeshRowUp, o_.right_mesh == kMeshRowUp};
+  if ((!row_up[0] && !tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh)) ||
+      (!row_up[1] && !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh))) {
     env_.failures.fail(0, "unknown mesh kind " + o_.left_mesh + " or " + o_.right_mesh);
+  }
+  if (row_up[0]) {
+    plan.scene.left_mesh = tmk::MeshKind::kIdentity;
+  }
+  if (row_up[1]) {
+    plan.scene.right_mesh = tmk::MeshKind::kIdentity;
   }
   if (o_.randomize) {
     const tmk::MeshKind meshes[] = {tmk::MeshKind::kIdentity, tmk::MeshKind::kRadial, tmk::MeshKind::kVertical,
@@ -219,6 +248,17 @@ Plan Test::make_plan(int index) {
     plan.scene.vertical_shift = static_cast<double>(draw.range(0, 40));
   }
   plan.frame = tmk::render_scene(plan.scene);
+  plan.mesh_names[0] = tmk::mesh_kind_name(plan.scene.left_mesh);
+  plan.mesh_names[1] = tmk::mesh_kind_name(plan.scene.right_mesh);
+  if (!o_.randomize) {
+    tmk::MeshGrid* meshes[2] = {&plan.frame.left_mesh, &plan.frame.right_mesh};
+    for (int camera = 0; camera < 2; ++camera) {
+      if (row_up[camera]) {
+        *meshes[camera] = row_up_mesh(width, height);
+        plan.mesh_names[camera] = kMeshRowUp;
+      }
+    }
+  }
   plan.config = tmk::Config::for_frame(static_cast<uint32_t>(width), static_cast<uint32_t>(height),
                                        static_cast<uint32_t>(levels));
   apply_settings(plan.config);
@@ -338,8 +378,8 @@ uint64_t Test::frame_limit(const tmk::Config& config) const {
 std::string Test::describe(const Plan& plan) const {
   const tmk::Config& c = plan.config;
   return format("%ux%u ndisp %u scene %s mesh %s/%s seed %llu frame %d", c.width, c.height, c.ndisp,
-                tmk::scene_kind_name(plan.scene.kind), tmk::mesh_kind_name(plan.scene.left_mesh),
-                tmk::mesh_kind_name(plan.scene.right_mesh), static_cast<unsigned long long>(o_.seed), plan.index);
+                tmk::scene_kind_name(plan.scene.kind), plan.mesh_names[0].c_str(), plan.mesh_names[1].c_str(),
+                static_cast<unsigned long long>(o_.seed), plan.index);
 }
 
 void Test::reset_and_probe(bool with_port) {
@@ -414,6 +454,38 @@ void Test::check_coverage(const FrameTraffic& traffic) {
   }
 }
 
+// Every pixel of the row must be invalid, read straight from memory and
+// independent of the model comparison
+void Test::check_invalid_row(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  if (o_.expect_invalid_row >= static_cast<int>(c.height)) {
+    env_.failures.fail(env_.cycle(), format("--expect-invalid-row %d is outside a frame of %u rows", o_.expect_invalid_row,
+                                            c.height));
+    return;
+  }
+  uint32_t y = static_cast<uint32_t>(o_.expect_invalid_row);
+  uint32_t wrong = 0;
+  for (uint32_t x = 0; x < c.width; ++x) {
+    uint32_t address = c.out_disp_base + y * c.out_disp_stride + 2 * x;
+    uint32_t disparity = env_.memory.read_byte(address) | (env_.memory.read_byte(address + 1) << 8);
+    uint32_t confidence = env_.memory.read_byte(c.out_conf_base + y * c.out_conf_stride + x);
+    if (disparity == 0xFFFF && confidence == 0) {
+      continue;
+    }
+    if (wrong < 8) {
+      env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: expected invalid (0xFFFF, confidence 0), "
+                                              "got 0x%04x and %u",
+                                              x, y, describe(plan).c_str(), disparity, confidence));
+    }
+    ++wrong;
+  }
+  ++invalid_rows_checked_;
+  std::printf("RESULT invalid row %u: %u of %u pixels not invalid\n", y, wrong, c.width);
+  if (wrong) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of row %u are valid or carry a confidence", wrong, y));
+  }
+}
+
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
   expect(record.config_errors == 0, format("frame %u has REC_CFG_ERR 0x%x", record.seq, record.config_errors));
@@ -458,6 +530,9 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
       expect(record.invalid == model.invalid_count,
              format("REC_INVALID %u, model has %u invalid pixels", record.invalid, model.invalid_count));
     }
+  }
+  if (o_.expect_invalid_row >= 0) {
+    check_invalid_row(plan);
   }
   if (o_.refine_check && (plan.config.median_enable || !plan.config.refine_enable || o_.compare == "none")) {
     env_.failures.fail(env_.cycle(), "the refinement check needs REFINE on, MEDIAN off and the output compared");
@@ -1224,6 +1299,12 @@ void Test::report_cover() {
   if (!o_.errors.empty()) {
     expect(c.error_responses > 0, "cover: no error response was given");
   }
+  if (o_.expect_invalid_row >= 0) {
+    expect(invalid_rows_checked_ > 0, "--expect-invalid-row given, but no frame reached the check");
+  }
+  if (o_.aw_after_w) {
+    expect(c.w_before_aw > 0, "cover: no W beat was accepted ahead of its AW while AWREADY waited for WVALID");
+  }
 }
 
 uint64_t Test::run() {
@@ -1238,11 +1319,13 @@ uint64_t Test::run() {
   } else if (o_.memory != "random") {
     env_.failures.fail(0, "unknown memory mode " + o_.memory);
   }
+  timing.aw_after_w = o_.aw_after_w;
   env_.axi.set_timing(timing);
 
-  std::printf("test %s: scenario %s, %dx%d, ndisp %d, scene %s, mesh %s/%s, memory %s, seed %llu\n", o_.name.c_str(),
+  std::printf("test %s: scenario %s, %dx%d, ndisp %d, scene %s, mesh %s/%s, memory %s%s, seed %llu\n", o_.name.c_str(),
               o_.scenario.c_str(), o_.width, o_.height, o_.ndisp, o_.scene.c_str(), o_.left_mesh.c_str(),
-              o_.right_mesh.c_str(), o_.memory.c_str(), static_cast<unsigned long long>(o_.seed));
+              o_.right_mesh.c_str(), o_.memory.c_str(), o_.aw_after_w ? " (AWREADY after WVALID)" : "",
+              static_cast<unsigned long long>(o_.seed));
   if (o_.scenario == "frame") {
     scenario_frame();
   } else if (o_.scenario == "errors") {

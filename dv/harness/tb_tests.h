@@ -32,6 +32,8 @@ struct Options {
   double limit = 0.0;
   bool accuracy = false;
   bool refine_check = false;
+  bool aw_after_w = false;
+  int expect_invalid_row = -1;
   uint64_t timeout = 0;
 };
 
