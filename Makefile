@@ -37,9 +37,13 @@ include $(wildcard formal/*/formal.mk)
 -include syn/synth.mk
 include syn/pnr/pnr.mk
 
-.PHONY: all lint test elab formal format format-check mutants clean
+.PHONY: all ci lint test elab formal format format-check mutants clean
 
 all: lint test elab
+
+# The sign-off run of CI: every target side by side
+ci:
+	@tools/ci.sh
 
 lint:
 	@tools/lint.sh

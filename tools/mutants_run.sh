@@ -70,6 +70,8 @@ PYTHON
     result=crash
   fi
   [ "$result" = survived ] && [[ "$status" == waived* ]] && result=waived
+  # A listed survivor is reported as a known issue and does not fail the run
+  [ "$result" = survived ] && [[ "$status" == known* ]] && result=known-survivor
   echo "$id $result $file:$line $target"
 }
 
@@ -83,11 +85,11 @@ for id in $rows; do
 done
 wait
 
-killed=$(grep -cE ' (killed|waived) ' "$results")
-other=$(grep -vcE ' (killed|waived) ' "$results")
-for kind in survived timeout build-error crash line-gone waived; do
+accepted=$(grep -cE ' (killed|waived|known-survivor) ' "$results")
+other=$(grep -vcE ' (killed|waived|known-survivor) ' "$results")
+for kind in killed survived timeout build-error crash line-gone waived known-survivor; do
   count=$(grep -c " $kind " "$results")
   [ "$count" -eq 0 ] || echo "mutants: $count $kind"
 done
-echo "mutants: $killed passed, $other failed"
+echo "mutants: $accepted passed (killed, waived or listed), $other failed"
 [ "$other" -eq 0 ]

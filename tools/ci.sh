@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Runs the sign-off targets side by side and summarizes them
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+targets=${CI_TARGETS:-"lint elab formal test coverage mutants"}
+logs=build/ci
+mkdir -p "$logs"
+export CI=1 TEST_JOBS=${TEST_JOBS:-4} MUTANT_JOBS=${MUTANT_JOBS:-4} COVERAGE_JOBS=${COVERAGE_JOBS:-4}
+
+# Sub-makes run on their own, so that each target keeps its own parallelism
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+start=$SECONDS
+for target in $targets; do
+  (
+    begin=$SECONDS
+    if make --no-print-directory "$target" >"$logs/$target.log" 2>&1; then
+      echo "PASS $target" >"$logs/$target.status"
+    else
+      echo "FAIL $target" >"$logs/$target.status"
+    fi
+    echo "$(cat "$logs/$target.status") ($((SECONDS - begin)) s)"
+  ) &
+done
+wait
+
+status=0
+for target in $targets; do
+  echo "=== $target"
+  grep -E '^(PASS|FAIL|NOTE|RESULT|KNOWN|not run)|: [0-9]+ passed|coverage:|mutants:|elab:|lint:' \
+    "$logs/$target.log" | tail -80
+  grep -q '^PASS' "$logs/$target.status" 2>/dev/null || status=1
+done
+for target in $targets; do
+  cat "$logs/$target.status" 2>/dev/null || echo "FAIL $target (no status)"
+done
+echo "ci: done in $((SECONDS - start)) s"
+exit $status
