@@ -1,4 +1,4 @@
-# make pnr UNIT=<module>: layout of one unit with the shared config and SDC
+# make pnr PNR_UNIT=<module>: layout of one unit with the shared config and SDC
 PNR_UNIT ?= tmk_regs
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 

@@ -108,6 +108,8 @@ the RTL of this tree unless the row says otherwise.
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, four scenes pooled, bad (invalid or more than one level off) non-occluded pixels | 25.8%; double model 26.0% | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
 | Line and branch coverage per unit | every unit at or above 90% of both | 90% | `make coverage` |
+| Worst setup slack per unit after synthesis, slow corner, 2,500 ps, before placement and without wire load | +784 ps (`tmk_post`) to +1,403 ps (`tmk_cwgt`), no failing path | 0 | `make synth UNIT=<unit>` |
+| Worst setup slack of `tmk_sel` after detailed placement, before timing repair | +297 ps | 0 | `make pnr PNR_UNIT=tmk_sel`, stopped after placement |
 | Layout of `tmk_hagg_lane` at 2,500 ps, slow and fast corners | LAYOUT_RESULT | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_hagg_lane` |
 
 A 1280x800 frame at 128 levels with radial meshes and random memory was run
@@ -131,11 +133,14 @@ once with `make full-frame` on an earlier build of the same units (bit-exact,
   `tmk_cwgt_census` that only feeds an assertion, which the draw script should
   not have offered. Two more equivalent reset-value mutants are waived with
   their reasons.
-- Timing at 400 MHz is measured only as far as the README states. Most units
-  have been synthesized with wire-load timing only, and `tmk_sel` (about 92 k
-  generic cells) and each tile cache (about 73 k cells) are above what one
-  layout run holds, so they need a reduced configuration or slicing for
-  `make pnr`.
+- Timing closure at 400 MHz is not shown. Every unit was synthesized and
+  timed alone before placement, and only `tmk_hagg_lane` was laid out. The
+  in-to-out combinational paths of the handshakes (for example a ready that
+  depends on `frame_abort`) get 60% of the period in those runs and may chain
+  across units, which only a full-design run (`make synth`, not run) checks.
+  `tmk_vagg` (591 k cells), `tmk_hagg` (438 k), `tmk_sel` (86 k) and each tile
+  cache (62 k) are above what one layout run holds, so they go by lane slice,
+  or need a reduced configuration, for `make pnr`.
 - The six coverage exclusions of branches that end in `return` hide what
   Verilator 5.052 does not count. The functions are exercised by
   `regs_reset_values` and every compared frame.
