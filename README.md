@@ -109,7 +109,7 @@ the RTL of this tree unless the row says otherwise.
 | Accuracy, 320x240, 64 levels, four scenes pooled, bad (invalid or more than one level off) non-occluded pixels | 25.8%; double model 26.0% | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
 | Line and branch coverage per unit | every unit at or above 90% of both | 90% | `make coverage` |
 | Worst setup slack per unit after synthesis, slow corner, 2,500 ps, before placement and without wire load | +784 ps (`tmk_post`) to +1,403 ps (`tmk_cwgt`), no failing path | 0 | `make synth UNIT=<unit>` |
-| Worst setup slack of `tmk_sel` after detailed placement, before timing repair | +297 ps | 0 | `make pnr PNR_UNIT=tmk_sel`, stopped after placement |
+| Worst setup slack of `tmk_sel` after detailed placement, before timing repair | +297 ps | 0 | the flow of `make pnr` with `syn/pnr/config.mk` and `UNIT=tmk_sel`, run to its `place` step |
 | Layout of `tmk_hagg_lane` at 2,500 ps, slow and fast corners | LAYOUT_RESULT | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_hagg_lane` |
 
 A 1280x800 frame at 128 levels with radial meshes and random memory was run
