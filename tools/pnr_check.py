@@ -17,11 +17,15 @@ def main():
 
     text = finish[0].read_text()
     figures = {}
-    for name, pattern in [("setup violations", r"setup violation count (\d+)"),
-                          ("hold violations", r"hold violation count (\d+)"),
-                          ("worst setup slack", r"worst slack max (-?[\d.]+)"),
-                          ("worst hold slack", r"worst slack min (-?[\d.]+)")]:
-        match = re.search(pattern, text)
+    # The min path report is timed at the fast corner, the max at the slow one
+    hold_section = text.split("report_checks -path_delay min", 1)[-1] if (
+        "report_checks -path_delay min" in text) else ""
+    for name, pattern, source in [
+            ("setup violations", r"setup violation count (\d+)", text),
+            ("hold violations", r"hold violation count (\d+)", text),
+            ("worst setup slack", r"worst slack max (-?[\d.]+)", text),
+            ("worst hold slack", r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", hold_section)]:
+        match = re.search(pattern, source)
         if not match:
             failures.append(f"section missing: {name}")
             continue

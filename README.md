@@ -110,7 +110,11 @@ the RTL of this tree unless the row says otherwise.
 | Line and branch coverage per unit | every unit at or above 90% of both | 90% | `make coverage` |
 | Worst setup slack per unit after synthesis, slow corner, 2,500 ps, before placement and without wire load | +784 ps (`tmk_post`) to +1,403 ps (`tmk_cwgt`), no failing path | 0 | `make synth UNIT=<unit>` |
 | Worst setup slack of `tmk_sel` after detailed placement, before timing repair | +297 ps | 0 | the flow of `make pnr` with `syn/pnr/config.mk` and `UNIT=tmk_sel`, run to its `place` step |
-| Layout of `tmk_hagg_lane` at 2,500 ps, slow and fast corners | LAYOUT_RESULT | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_hagg_lane` |
+| Layout of `tmk_hagg_lane` at 2,500 ps (4,140 um2, 42% utilization) | routed, 0 router DRC violations, setup slack +638 ps (slow corner), hold slack +44 ps (fast corner) | routed, no DRC, no negative slack | the flow with `syn/pnr/config.mk` and `UNIT=tmk_hagg_lane`, checked by `tools/pnr_check.py` |
+
+The layout row was run on a copy of the tree whose synthesis file list held
+only the package and the lane, before the `make pnr` target was written; that
+target runs the same flow and check but has not been run end to end.
 
 A 1280x800 frame at 128 levels with radial meshes and random memory was run
 once with `make full-frame` on an earlier build of the same units (bit-exact,
