@@ -103,7 +103,9 @@ Plan review
      - high
      - The right-census window is split by lane and both units are rows of
        lane slices, laid out slice by slice.
-     - ``make pnr PNR_UNIT=tmk_hagg_lane`` (see the README for its result).
+     - Layout of ``tmk_hagg_lane`` with the shared flow configuration,
+       routed clean with positive slack (README results); synthesis of
+       every lane.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.

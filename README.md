@@ -116,9 +116,10 @@ The layout row was run on a copy of the tree whose synthesis file list held
 only the package and the lane, before the `make pnr` target was written; that
 target runs the same flow and check but has not been run end to end.
 
-A 1280x800 frame at 128 levels with radial meshes and random memory was run
-once with `make full-frame` on an earlier build of the same units (bit-exact,
-8.36 M cycles). It is not part of CI.
+A 1280x800 frame at 128 levels with radial meshes and random memory (the
+options of `make full-frame`) was run once on an earlier build of the same
+units: bit-exact, 8.36 M cycles. It is not part of CI. `make ci` took 1,106 s
+on a clean clone while other jobs loaded the machine.
 
 ## Known issues
 
