@@ -1,6 +1,7 @@
 // Synthesis sources with the ASAP7 RAM mapping
 rtl/tmk_pkg.sv
 syn/asap7/tmk_ram_sp.sv
+rtl/tmk_fifo.sv
 rtl/tmk_regs.sv
 rtl/tmk_rd.sv
 rtl/tmk_mesh_camera.sv
