@@ -150,8 +150,7 @@ class Test {
   tmk::Random random_;
   uint32_t seq_ = 0;
   int invalid_rows_checked_ = 0;
-  // Block, fixed-point model and double model, pooled over the frames
-  tmk::AccuracyCount accuracy_[3];
+  tmk::AccuracyTable accuracy_{{"block", "fixed-point model", "double model"}};
 };
 
 // ---------------------------------------------------------------------------
@@ -686,31 +685,23 @@ void Test::measure_throughput(const Plan& plan, const Record& record, const Fram
 
 void Test::measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity) {
   tmk::DoubleResult reference = tmk::run_double(plan.config, model);
-  tmk::AccuracyCount counts[3] = {tmk::count_accuracy(plan.frame, disparity.data()),
-                                  tmk::count_accuracy(plan.frame, model.disparity.data()),
-                                  tmk::count_accuracy(plan.frame, reference.disparity)};
-  for (int k = 0; k < 3; ++k) {
-    accuracy_[k].considered += counts[k].considered;
-    accuracy_[k].bad += counts[k].bad;
-    accuracy_[k].invalid += counts[k].invalid;
-    accuracy_[k].bad_valid += counts[k].bad_valid;
-  }
-  std::printf("accuracy %s: block %.2f%%, fixed-point model %.2f%%, double model %.2f%% bad of %zu pixels\n",
-              describe(plan).c_str(), 100.0 * counts[0].bad_rate(), 100.0 * counts[1].bad_rate(),
-              100.0 * counts[2].bad_rate(), counts[0].considered);
+  std::vector<tmk::AccuracyCount> counts = {tmk::count_accuracy(plan.frame, disparity.data()),
+                                            tmk::count_accuracy(plan.frame, model.disparity.data()),
+                                            tmk::count_accuracy(plan.frame, reference.disparity)};
+  accuracy_.add(plan.scene, plan.config, counts);
+  std::printf("accuracy %s: block %.2f%% bad and %.2f%% invalid, double model %.2f%% bad and %.2f%% invalid\n",
+              describe(plan).c_str(), counts[0].bad_percent(), counts[0].invalid_percent(),
+              counts[2].bad_percent(), counts[2].invalid_percent());
 }
 
 void Test::check_accuracy() {
-  const tmk::AccuracyCount& block = accuracy_[0];
-  std::printf("RESULT accuracy over %zu non-occluded pixels: block %.2f%% bad (%zu invalid), fixed-point model %.2f%%, "
-              "double model %.2f%% (limits 6%% and the double model + 1 point)\n",
-              block.considered, 100.0 * block.bad_rate(), block.invalid, 100.0 * accuracy_[1].bad_rate(),
-              100.0 * accuracy_[2].bad_rate());
-  expect(block.considered > 0, "accuracy: no non-occluded pixel was counted");
-  expect(block.bad_rate() <= 0.06, format("accuracy: %.2f%% bad pixels, limit 6%%", 100.0 * block.bad_rate()));
-  expect(block.bad_rate() <= accuracy_[2].bad_rate() + 0.01,
-         format("accuracy: %.2f%% bad, more than one point above the double model's %.2f%%", 100.0 * block.bad_rate(),
-                100.0 * accuracy_[2].bad_rate()));
+  std::printf("RESULT accuracy of the accuracy scene set, percent of the non-occluded pixels:\n");
+  accuracy_.print();
+  std::vector<std::string> failures = accuracy_.check(0);
+  for (const std::string& failure : failures) {
+    expect(false, "accuracy: " + failure);
+  }
+  std::printf("accuracy target: %s\n", failures.empty() ? "met" : "missed");
 }
 
 void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {

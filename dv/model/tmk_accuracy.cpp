@@ -1,5 +1,9 @@
 // Accuracy counts and scene loading
 #include <cmath>
+#include <cstdio>
+#include <string>
+#include <utility>
+#include <vector>
 
 #include "tmk_model.h"
 
@@ -32,19 +36,37 @@ AccuracyCount count(const StereoFrame& scene, Valid valid, Value value) {
       ++result.considered;
       if (!valid(i)) {
         ++result.invalid;
+      } else if (std::fabs(value(i) - scene.truth(x, y)) > 1.0) {
         ++result.bad;
-        continue;
-      }
-      if (std::fabs(value(i) - scene.truth(x, y)) > 1.0) {
-        ++result.bad;
-        ++result.bad_valid;
       }
     }
   }
   return result;
 }
 
+double percent(size_t part, size_t whole) { return whole ? 100.0 * static_cast<double>(part) / whole : 0.0; }
+
+// part / whole above limit percent, decided on integers
+bool above_limit(size_t part, size_t whole, double limit) {
+  return static_cast<long double>(part) * 100 > static_cast<long double>(limit) * whole;
+}
+
+// first / whole more than margin points above second / whole
+bool above_margin(size_t first, size_t second, size_t whole, double margin) {
+  return first > second && static_cast<long double>(first - second) * 100 > static_cast<long double>(margin) * whole;
+}
+
 }  // namespace
+
+void AccuracyCount::add(const AccuracyCount& other) {
+  considered += other.considered;
+  bad += other.bad;
+  invalid += other.invalid;
+}
+
+double AccuracyCount::bad_percent() const { return percent(bad, considered); }
+double AccuracyCount::invalid_percent() const { return percent(invalid, considered); }
+double AccuracyCount::strict_percent() const { return percent(bad + invalid, considered); }
 
 AccuracyCount count_accuracy(const StereoFrame& scene, const uint16_t* disparities) {
   return count(
@@ -55,6 +77,96 @@ AccuracyCount count_accuracy(const StereoFrame& scene, const uint16_t* dispariti
 AccuracyCount count_accuracy(const StereoFrame& scene, const std::vector<double>& disparities) {
   return count(
       scene, [&](size_t i) { return !std::isnan(disparities[i]); }, [&](size_t i) { return disparities[i]; });
+}
+
+// Geometry and bases are left out, the algorithm fields must hold their reset values
+bool at_reset_settings(const Config& config) {
+  Config reset;
+  return config.outside_policy == reset.outside_policy && config.census_count == reset.census_count &&
+         config.census_dx == reset.census_dx && config.census_dy == reset.census_dy &&
+         config.weight_shift == reset.weight_shift && config.weight_table == reset.weight_table &&
+         config.uniqueness == reset.uniqueness && config.lr_enable == reset.lr_enable &&
+         config.lr_threshold == reset.lr_threshold && config.median_enable == reset.median_enable &&
+         config.refine_enable == reset.refine_enable && config.conf_gain == reset.conf_gain;
+}
+
+AccuracyTable::AccuracyTable(std::vector<std::string> outputs) : outputs_(std::move(outputs)) {}
+
+void AccuracyTable::add(const SceneParams& scene, const Config& config, const std::vector<AccuracyCount>& counts) {
+  scenes_.push_back(scene);
+  at_reset_ = at_reset_ && at_reset_settings(config);
+  counts_.push_back(counts);
+}
+
+std::vector<AccuracyCount> AccuracyTable::pooled() const {
+  std::vector<AccuracyCount> total(outputs_.size());
+  for (const std::vector<AccuracyCount>& row : counts_) {
+    for (size_t k = 0; k < total.size() && k < row.size(); ++k) total[k].add(row[k]);
+  }
+  return total;
+}
+
+void AccuracyTable::print() const {
+  auto print_row = [&](const char* name, const std::vector<AccuracyCount>& row) {
+    std::printf("%-10s %7zu", name, row.empty() ? size_t{0} : row[0].considered);
+    for (const AccuracyCount& count : row) {
+      std::printf(" | %6.2f %7.2f %6.2f", count.bad_percent(), count.invalid_percent(), count.strict_percent());
+    }
+    std::printf("\n");
+  };
+
+  std::printf("%-10s %7s", "", "");
+  for (const std::string& output : outputs_) std::printf(" | %-21.21s", output.c_str());
+  std::printf("\n%-10s %7s", "scene", "pixels");
+  for (size_t k = 0; k < outputs_.size(); ++k) std::printf(" | %6s %7s %6s", "bad", "invalid", "strict");
+  std::printf("\n");
+  for (size_t s = 0; s < scenes_.size(); ++s) print_row(scene_kind_name(scenes_[s].kind), counts_[s]);
+  print_row("pooled", pooled());
+  std::printf("Percent of the non-occluded pixels. bad: valid and more than one level off, "
+              "strict: bad or invalid.\n");
+}
+
+std::vector<std::string> AccuracyTable::check(size_t tested) const {
+  std::vector<std::string> failures;
+  char text[200];
+  std::vector<SceneParams> expected = accuracy_scenes();
+  bool same_set = scenes_.size() == expected.size();
+  for (size_t s = 0; same_set && s < scenes_.size(); ++s) same_set = same_scene(scenes_[s], expected[s]);
+  if (!same_set) failures.push_back("the frames are not the accuracy scene set");
+  if (!at_reset_) failures.push_back("a frame ran with a register away from its reset value");
+  for (const std::vector<AccuracyCount>& row : counts_) {
+    if (row.size() != outputs_.size()) failures.push_back("a scene lacks the count of an output");
+  }
+  if (tested + 1 >= outputs_.size()) {
+    failures.push_back("no double-model output to compare with");
+    return failures;
+  }
+
+  std::vector<AccuracyCount> total = pooled();
+  const AccuracyCount& block = total[tested];
+  const AccuracyCount& reference = total.back();
+  if (block.considered == 0 || block.considered != reference.considered) {
+    failures.push_back("no non-occluded pixel counted, or different counts for the two outputs");
+    return failures;
+  }
+  const std::string& name = outputs_[tested];
+  if (above_limit(block.bad, block.considered, kAccuracyBadLimit)) {
+    std::snprintf(text, sizeof text, "%s: %.2f%% bad pixels, limit %.0f%%", name.c_str(), block.bad_percent(),
+                  kAccuracyBadLimit);
+    failures.push_back(text);
+  }
+  if (above_margin(block.bad, reference.bad, block.considered, kAccuracyMarginPoints)) {
+    std::snprintf(text, sizeof text, "%s: %.2f%% bad pixels, more than %.0f point above the double model's %.2f%%",
+                  name.c_str(), block.bad_percent(), kAccuracyMarginPoints, reference.bad_percent());
+    failures.push_back(text);
+  }
+  if (above_margin(block.invalid, reference.invalid, block.considered, kAccuracyMarginPoints)) {
+    std::snprintf(text, sizeof text,
+                  "%s: %.2f%% invalid pixels, more than %.0f point above the double model's %.2f%%", name.c_str(),
+                  block.invalid_percent(), kAccuracyMarginPoints, reference.invalid_percent());
+    failures.push_back(text);
+  }
+  return failures;
 }
 
 SourceFrame source_from_scene(const StereoFrame& scene) {

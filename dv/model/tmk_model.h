@@ -294,17 +294,48 @@ struct RefinementReport {
 // Pixels whose value is 0xFFFF are not checked.
 RefinementReport check_refinement(const FrameResult& model, const uint16_t* disparities);
 
-// Accuracy of one output against ground truth on non-occluded pixels
+// Accuracy of one output against ground truth on non-occluded pixels. A pixel is
+// bad when it is valid and more than one level off. Invalid pixels are counted
+// apart, and the strict figure counts them as bad too.
 struct AccuracyCount {
   size_t considered = 0;
-  size_t bad = 0;      // more than one level off, invalid counted as bad
-  size_t invalid = 0;  // of the considered pixels
-  size_t bad_valid = 0;
-  double bad_rate() const { return considered ? static_cast<double>(bad) / considered : 0.0; }
+  size_t bad = 0;
+  size_t invalid = 0;
+
+  void add(const AccuracyCount& other);
+  // Percent of the considered pixels
+  double bad_percent() const;
+  double invalid_percent() const;
+  double strict_percent() const;
 };
 
 AccuracyCount count_accuracy(const StereoFrame& scene, const uint16_t* disparities);
 AccuracyCount count_accuracy(const StereoFrame& scene, const std::vector<double>& disparities);
+
+// Limits of the accuracy target in percent of the non-occluded pixels
+constexpr double kAccuracyBadLimit = 6.0;
+constexpr double kAccuracyMarginPoints = 1.0;
+
+// True when every field that the accuracy target fixes holds its reset value
+bool at_reset_settings(const Config& config);
+
+// Per-scene counts of several outputs of the accuracy scene set, printed as one
+// table. The last output is the double model, which the checks compare against.
+class AccuracyTable {
+ public:
+  explicit AccuracyTable(std::vector<std::string> outputs);
+  void add(const SceneParams& scene, const Config& config, const std::vector<AccuracyCount>& counts);
+  std::vector<AccuracyCount> pooled() const;
+  void print() const;
+  // Failure messages of the target for output `tested`, empty when it is met
+  std::vector<std::string> check(size_t tested) const;
+
+ private:
+  std::vector<std::string> outputs_;
+  std::vector<SceneParams> scenes_;
+  bool at_reset_ = true;
+  std::vector<std::vector<AccuracyCount>> counts_;
+};
 
 // A rendered scene as the block would fetch it, without a memory image
 SourceFrame source_from_scene(const StereoFrame& scene);

@@ -969,6 +969,85 @@ void test_renderer() {
   CHECK_EQ(nodes[72 * 2 + 8 * 3 + 5], 0x08);
 }
 
+// Accuracy counts on a hand-made 4x2 frame
+void test_accuracy_count() {
+  tmk::StereoFrame scene;
+  scene.width = 4;
+  scene.height = 2;
+  scene.truth_disparity = {2.0, 2.0, 2.0, 2.0, 5.5, 5.5, 5.5, 5.5};
+  scene.occluded = {1, 0, 0, 0, 0, 0, 0, 0};
+  // Occluded, one level off, just over one level off, invalid; exact, invalid, -1 level, far off
+  const uint16_t fixed[8] = {0xFFFF, 48, 49, 0xFFFF, 88, 0xFFFF, 72, 0};
+  tmk::AccuracyCount count = tmk::count_accuracy(scene, fixed);
+  CHECK_EQ(count.considered, 7);
+  CHECK_EQ(count.bad, 2);
+  CHECK_EQ(count.invalid, 2);
+  CHECK(std::fabs(count.strict_percent() - 400.0 / 7.0) < 1e-9);
+
+  const double nan = std::numeric_limits<double>::quiet_NaN();
+  std::vector<double> real = {nan, 3.0, 3.0625, nan, 5.5, nan, 4.5, 0.0};
+  tmk::AccuracyCount same = tmk::count_accuracy(scene, real);
+  CHECK_EQ(same.considered, 7);
+  CHECK_EQ(same.bad, 2);
+  CHECK_EQ(same.invalid, 2);
+}
+
+// Every check of the accuracy target fails just past its limit
+void test_accuracy_checks() {
+  auto counts = [](size_t bad, size_t invalid) {
+    tmk::AccuracyCount count;
+    count.considered = 1000;
+    count.bad = bad;
+    count.invalid = invalid;
+    return count;
+  };
+  // Pooled over the four scenes: tested bad and invalid against the double model's
+  auto failures = [&](size_t bad, size_t invalid, size_t reference_bad, size_t reference_invalid) {
+    tmk::AccuracyTable table({"tested", "double model"});
+    for (const tmk::SceneParams& params : tmk::accuracy_scenes()) {
+      tmk::Config config = tmk::Config::for_frame(320, 240, 64);
+      table.add(params, config, {counts(bad, invalid), counts(reference_bad, reference_invalid)});
+    }
+    return table.check(0).size();
+  };
+  CHECK_EQ(failures(60, 500, 60, 500), 0);
+  CHECK_EQ(failures(60, 500, 50, 490), 0);
+  CHECK_EQ(failures(61, 500, 61, 500), 1);
+  CHECK_EQ(failures(30, 500, 20, 500), 0);
+  CHECK_EQ(failures(31, 500, 20, 500), 1);
+  CHECK_EQ(failures(30, 510, 30, 500), 0);
+  CHECK_EQ(failures(30, 511, 30, 500), 1);
+  CHECK_EQ(failures(62, 511, 50, 500), 3);
+  // Quantization may not buy a lower bad rate by invalidating more
+  CHECK_EQ(failures(0, 600, 30, 500), 1);
+
+  std::vector<tmk::SceneParams> scenes = tmk::accuracy_scenes();
+  CHECK_EQ(scenes.size(), 4);
+  CHECK_EQ(scenes[2].seed, tmk::kAccuracySceneSeed + 2);
+  CHECK(scenes[3].kind == tmk::SceneKind::kFlat);
+
+  tmk::Config reset = tmk::Config::for_frame(320, 240, 64);
+  tmk::Config changed = reset;
+  changed.uniqueness = 10;
+  tmk::AccuracyTable settings({"tested", "double model"});
+  tmk::AccuracyTable short_set({"tested", "double model"});
+  tmk::AccuracyTable other_seed({"tested", "double model"});
+  for (size_t k = 0; k < scenes.size(); ++k) {
+    settings.add(scenes[k], k == 1 ? changed : reset, {counts(0, 0), counts(0, 0)});
+    if (k < 3) short_set.add(scenes[k], reset, {counts(0, 0), counts(0, 0)});
+    tmk::SceneParams moved = scenes[k];
+    moved.seed += k == 2;
+    other_seed.add(moved, reset, {counts(0, 0), counts(0, 0)});
+  }
+  CHECK(tmk::at_reset_settings(reset));
+  CHECK(!tmk::at_reset_settings(changed));
+  CHECK_EQ(settings.check(0).size(), 1);
+  CHECK_EQ(short_set.check(0).size(), 1);
+  CHECK_EQ(other_seed.check(0).size(), 1);
+  tmk::AccuracyTable empty({"tested", "double model"});
+  CHECK(!empty.check(0).empty());
+}
+
 // Speed of a 1280x96 frame at 128 levels
 void test_speed() {
   tmk::SceneParams params;
@@ -1009,6 +1088,8 @@ int main() {
       {"naive_random", test_naive_random},
       {"memory_round_trip", test_memory_round_trip},
       {"renderer", test_renderer},
+      {"accuracy_count", test_accuracy_count},
+      {"accuracy_checks", test_accuracy_checks},
       {"speed", test_speed},
   };
   for (const auto& test : tests) {

@@ -722,4 +722,28 @@ bool parse_mesh_kind(const std::string& text, MeshKind& kind) {
   return false;
 }
 
+std::vector<SceneParams> accuracy_scenes() {
+  const SceneKind kinds[] = {SceneKind::kSlanted, SceneKind::kSteps, SceneKind::kPeriodic, SceneKind::kFlat};
+  std::vector<SceneParams> scenes;
+  for (SceneKind kind : kinds) {
+    SceneParams params;
+    params.width = 320;
+    params.height = 240;
+    params.levels = 64;
+    params.kind = kind;
+    params.seed = kAccuracySceneSeed + scenes.size();
+    scenes.push_back(params);
+  }
+  return scenes;
+}
+
+// The vertical shift is left out because it only acts on the vertical mesh
+bool same_scene(const SceneParams& first, const SceneParams& second) {
+  bool vertical = first.left_mesh == MeshKind::kVertical || first.right_mesh == MeshKind::kVertical;
+  return first.width == second.width && first.height == second.height && first.levels == second.levels &&
+         first.kind == second.kind && first.left_mesh == second.left_mesh && first.right_mesh == second.right_mesh &&
+         first.seed == second.seed && first.supersample == second.supersample &&
+         (!vertical || first.vertical_shift == second.vertical_shift);
+}
+
 }  // namespace tmk

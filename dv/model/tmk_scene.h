@@ -79,6 +79,13 @@ struct StereoFrame {
 
 StereoFrame render_scene(const SceneParams& params);
 
+// Scene set of the accuracy target: slanted, steps, periodic and flat at 320x240
+// with 64 levels and identity meshes. Scene k is rendered from seed
+// kAccuracySceneSeed + k, which is what the harness draws for test seed 1.
+constexpr uint64_t kAccuracySceneSeed = 1000;
+std::vector<SceneParams> accuracy_scenes();
+bool same_scene(const SceneParams& first, const SceneParams& second);
+
 // Distortion of one camera, rectified output position to source position
 struct LensModel {
   MeshKind kind = MeshKind::kIdentity;
