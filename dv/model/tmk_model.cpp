@@ -10,16 +10,6 @@ namespace tmk {
 
 namespace {
 
-template <typename T>
-void insertion_sort(T* values, int count) {
-  for (int i = 1; i < count; ++i) {
-    T value = values[i];
-    int j = i;
-    for (; j > 0 && values[j - 1] > value; --j) values[j] = values[j - 1];
-    values[j] = value;
-  }
-}
-
 const int kDefaultDx[6] = {-2, 2, -3, 3, -2, 2};
 const int kDefaultDy[6] = {-3, -3, 0, 0, 3, 3};
 
@@ -134,12 +124,12 @@ void census(const Config& config, const std::vector<uint8_t>& luma, int width, i
   }
 }
 
-int yuv_distance(const FrameResult& r, size_t p, size_t q) {
-  return std::abs(int{r.left_luma[p]} - int{r.left_luma[q]}) + std::abs(int{r.left_u[p]} - int{r.left_u[q]}) +
-         std::abs(int{r.left_v[p]} - int{r.left_v[q]});
-}
-
 }  // namespace
+
+int yuv_distance(const FrameResult& frame, size_t p, size_t q) {
+  return std::abs(int{frame.left_luma[p]} - int{frame.left_luma[q]}) +
+         std::abs(int{frame.left_u[p]} - int{frame.left_u[q]}) + std::abs(int{frame.left_v[p]} - int{frame.left_v[q]});
+}
 
 // Invalid-aware 3x3 median, lower middle for an even count
 void median_filter(const std::vector<uint16_t>& input, int width, int height, std::vector<uint16_t>& output) {
@@ -148,19 +138,8 @@ void median_filter(const std::vector<uint16_t>& input, int width, int height, st
     for (int x = 0; x < width; ++x) {
       size_t centre = static_cast<size_t>(y) * width + x;
       if (input[centre] == kInvalidDisparity) continue;
-      uint16_t values[9];
-      int count = 0;
-      for (int dy = -1; dy <= 1; ++dy) {
-        for (int dx = -1; dx <= 1; ++dx) {
-          int sx = x + dx;
-          int sy = y + dy;
-          if (sx < 0 || sx >= width || sy < 0 || sy >= height) continue;
-          uint16_t value = input[static_cast<size_t>(sy) * width + sx];
-          if (value != kInvalidDisparity) values[count++] = value;
-        }
-      }
-      insertion_sort(values, count);
-      output[centre] = values[(count - 1) >> 1];
+      output[centre] =
+          median_window(input, width, height, x, y, [](uint16_t value) { return value != kInvalidDisparity; });
     }
   }
 }

@@ -350,6 +350,10 @@ uint8_t bilinear_sample(const uint8_t* plane, size_t row_bytes, int step, int co
 uint32_t census_code(const Config& config, const uint8_t* luma, int width, int height, int x, int y);
 uint32_t weight_value(const Config& config, int yuv_distance);
 
+// Manhattan YUV distance between two left pixels of the rectified planes, before
+// the distance shift. Both models take their weights from it.
+int yuv_distance(const FrameResult& frame, size_t p, size_t q);
+
 struct Selection {
   int winner = 0;
   uint64_t best = 0;
@@ -372,6 +376,28 @@ void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparit
 
 // Invalid-aware 3x3 median of a pre-median plane
 void median_filter(const std::vector<uint16_t>& input, int width, int height, std::vector<uint16_t>& output);
+
+// Median of the valid values of the 3x3 window at (x, y) inside the frame, the
+// lower middle one for an even count. The fixed-point and double models share
+// this rule, so it is written once for both value types.
+template <typename T, typename Valid>
+T median_window(const std::vector<T>& plane, int width, int height, int x, int y, Valid valid) {
+  T values[9];
+  int count = 0;
+  for (int dy = -1; dy <= 1; ++dy) {
+    for (int dx = -1; dx <= 1; ++dx) {
+      int sx = x + dx;
+      int sy = y + dy;
+      if (sx < 0 || sx >= width || sy < 0 || sy >= height) continue;
+      T value = plane[static_cast<size_t>(sy) * width + sx];
+      if (!valid(value)) continue;
+      int k = count++;
+      for (; k > 0 && values[k - 1] > value; --k) values[k] = values[k - 1];
+      values[k] = value;
+    }
+  }
+  return values[(count - 1) >> 1];
+}
 
 // Thrown when a derived bound or an internal invariant of the model fails
 class ModelError : public std::runtime_error {

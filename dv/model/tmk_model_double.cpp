@@ -8,25 +8,6 @@
 
 namespace tmk {
 
-namespace {
-
-template <typename T>
-void insertion_sort(T* values, int count) {
-  for (int i = 1; i < count; ++i) {
-    T value = values[i];
-    int j = i;
-    for (; j > 0 && values[j - 1] > value; --j) values[j] = values[j - 1];
-    values[j] = value;
-  }
-}
-
-int yuv_distance(const FrameResult& r, size_t p, size_t q) {
-  return std::abs(int{r.left_luma[p]} - int{r.left_luma[q]}) + std::abs(int{r.left_u[p]} - int{r.left_u[q]}) +
-         std::abs(int{r.left_v[p]} - int{r.left_v[q]});
-}
-
-}  // namespace
-
 // 64 at distance 0, halving every five distance steps, with no cut-off
 double exponential_weight(const Config& config, int yuv_distance) {
   double distance = std::ldexp(static_cast<double>(yuv_distance), -static_cast<int>(config.weight_shift));
@@ -157,19 +138,8 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
         out.disparity[centre] = out.pre_median[centre];
         continue;
       }
-      double values[9];
-      int count = 0;
-      for (int dy = -1; dy <= 1; ++dy) {
-        for (int dx = -1; dx <= 1; ++dx) {
-          int sx = x + dx;
-          int sy = y + dy;
-          if (sx < 0 || sx >= width || sy < 0 || sy >= height) continue;
-          double value = out.pre_median[fixed.index(sx, sy)];
-          if (!std::isnan(value)) values[count++] = value;
-        }
-      }
-      insertion_sort(values, count);
-      out.disparity[centre] = values[(count - 1) >> 1];
+      out.disparity[centre] =
+          median_window(out.pre_median, width, height, x, y, [](double value) { return !std::isnan(value); });
     }
   }
   return out;
