@@ -925,3 +925,48 @@ each READY with probability 25%.
 The tests also report the whole-frame figure (launch to DONE divided by
 ``W H``) and the latency from the START write to the first W beat. These two
 have no limit.
+
+Accuracy
+========
+
+Accuracy is judged on what a user of the depth map can act on. The validity
+mask tells the user which pixels to trust, so an invalid pixel is a known
+unknown. A valid pixel with a wrong disparity is the failure that the user
+cannot detect, and that is the pixel the target counts.
+
+The block runs with every register at its reset value on the scene set of the
+test plan (320 by 240, 64 levels, identity meshes). Only non-occluded pixels
+count. A pixel is occluded when its match ``x - d`` falls left of column 0, or
+when a surface nearer than its own covers the match in the right view. For
+every non-occluded pixel with truth ``t`` in pixels:
+
+* the pixel is *bad* when its output is valid and ``|disp / 16 - t| > 1``,
+* the pixel is *invalid* when its output is 0xFFFF.
+
+The *bad rate* and the *invalid share* are the bad and the invalid pixels as a
+percentage of the non-occluded pixels, per scene and pooled over the scenes.
+The *strict rate* counts the bad and the invalid pixels together. It is
+reported beside the other two and has no limit.
+
+The reference is a double-precision model of the same algorithm that takes the
+rectified planes and census codes of the frame and replaces only the
+arithmetic. Its weight is ``64 * 2^(-dist / 5)`` with ``dist`` the colour
+distance divided by ``2^WEIGHT_SHIFT`` as a real number and no cut-off, its
+parabola offset is not rounded, and its right view divides each ``H`` by the
+exact ``Wt``. The uniqueness test, the left-right check and the median follow
+the rules above. The same counts are taken of its output.
+
+.. list-table:: Accuracy limits, pooled over the scenes
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+   * - Bad rate of the block
+     - 6%
+   * - Bad rate of the block above that of the double model
+     - 1 percentage point
+   * - Invalid share of the block above that of the double model
+     - 1 percentage point
+
+The last limit keeps the quantized arithmetic from buying a low bad rate by
+invalidating more pixels than the unquantized one does.

@@ -161,11 +161,47 @@ disparity pixel (0, 16) to that of the beat carrying (1279, 63), divided by
 over W x H) and the latency from the START write to the first W handshake, and
 fails above the limit.
 
-Accuracy is counted with the model's ``count_accuracy`` on the block's output,
-on the fixed-point model and on the double-precision model, pooled over the
-four scenes of the model's accuracy tool. A non-occluded pixel is bad when it
-is invalid or more than one level from the truth. The test fails above 6% or
-more than one percentage point above the double model.
+Accuracy is measured as the specification's section "Accuracy" defines it, on
+the accuracy scene set below, with every register at its reset value. The
+model's ``count_accuracy`` takes one output plane and the scene's truth and
+occlusion mask, and counts the non-occluded pixels, the bad ones (valid and
+more than one level off) and the invalid ones. The harness counts the block's
+output, the fixed-point model's and the double model's per scene, pools the
+counts and prints one table with the bad rate, the invalid share and the
+strict rate of each. It fails when the block's pooled bad rate or its margins
+over the double model are beyond the specification's limits, and also when the
+frames are not exactly the scene set or a register left its reset value.
+``make model-accuracy`` renders the same set through the same code
+(``accuracy_scenes`` in the renderer, ``AccuracyTable`` in the model), prints
+the same table for the fixed-point and the double model, and exits non-zero on
+the same checks.
+
+.. list-table:: Accuracy scene set, 320 by 240, 64 levels, identity meshes
+   :header-rows: 1
+
+   * - Scene
+     - Seed
+     - Content
+   * - slanted
+     - 1000
+     - A slanted background and two slanted rectangles, all with value noise
+   * - steps
+     - 1001
+     - Four fronto-parallel rectangles in front of a fronto-parallel background, value noise
+   * - periodic
+     - 1002
+     - A slanted background with stripes of period 8 to 16 pixels, a checkerboard of period 6 to 11 and a striped disc
+   * - flat
+     - 1003
+     - A background with value noise, two rectangles of one flat colour, each 25% to 40% of the frame in width and height, and a textured rectangle
+
+The seeds are those that the harness draws for frames 0 to 3 of test seed 1
+(``1000 * seed + frame``), so the list entry of the test and the model tool
+render the same pixels. The set was fixed before any accuracy figure existed
+and is not changed to move a result. The periodic scene has periods inside the
+disparity range and the flat scene has patches far wider than the 31-pixel
+window, which no local matcher resolves. The target counts only the pixels
+that such a matcher gets wrong without marking them invalid.
 
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
@@ -305,7 +341,7 @@ disparity and validity only.
      - ABORT, wait for ``STATUS.IDLE``, check that nothing is in flight at the memory, then ``rst_ni`` alone and a correct frame
    * - ``accuracy_320x240_d64``
      - path, refine, conf, lr, median
-     - Accuracy target at 320 by 240 with 64 levels, four scenes, every pixel also compared with the model
+     - Accuracy target on the accuracy scene set, every pixel also compared with the model
 
 Cover points
 ============
