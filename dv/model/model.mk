@@ -15,7 +15,7 @@ MODEL_TESTS += model-test
 # The accuracy target measured on the model itself
 MODEL_TARGET_TESTS += model-accuracy
 
-.PHONY: model-lib model-tools model-test model-accuracy
+.PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
@@ -43,3 +43,7 @@ model-test: $(MODEL_BUILD)/tmk_model_test
 
 model-accuracy: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy
+
+# Where the fixed-point and double models part on the accuracy scene set
+model-accuracy-parts: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy --parts

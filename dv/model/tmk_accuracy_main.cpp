@@ -1,19 +1,133 @@
 // tmk_accuracy: the accuracy target on the fixed-point and double models
+#include <cmath>
 #include <cstdio>
+#include <cstring>
+#include <limits>
 
 #include "tmk_model.h"
 
-int main(int argc, char**) {
-  if (argc > 1) {
-    std::fprintf(stderr, "usage: tmk_accuracy (the scene set and the settings are fixed)\n");
+namespace {
+
+tmk::Config config_for(const tmk::SceneParams& params) {
+  return tmk::Config::for_frame(static_cast<uint32_t>(params.width), static_cast<uint32_t>(params.height),
+                                static_cast<uint32_t>(params.levels));
+}
+
+double percent(size_t part, size_t whole) { return whole ? 100.0 * static_cast<double>(part) / whole : 0.0; }
+
+// Where the two models part. Each variant keeps the fixed-point sums and
+// replaces one rounded step by its exact form: the right view on H / Wt, or the
+// parabola offset without rounding.
+void print_parts() {
+  std::printf("%-10s %8s %8s %9s %9s %9s %9s %9s\n", "scene", "winners", "winners", "raw off", "raw off", "bad",
+              "exact Hn", "exact");
+  std::printf("%-10s %8s %8s %9s %9s %9s %9s %9s\n", "", "equal", ">1 apart", "fixed", "double", "fixed", "bad",
+              "offset bad");
+  const double nan = std::numeric_limits<double>::quiet_NaN();
+  for (const tmk::SceneParams& params : tmk::accuracy_scenes()) {
+    tmk::Config config = config_for(params);
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    const int width = params.width;
+    const int height = params.height;
+    const int levels = params.levels;
+    std::vector<std::pair<int, int>> every_pixel;
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) every_pixel.push_back({x, y});
+    }
+    tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(scene), every_pixel);
+    tmk::DoubleResult real = tmk::run_double(config, fixed);
+
+    // Right view on exactly normalized sums
+    std::vector<uint16_t> exact_right(fixed.pre_median.size(), tmk::kInvalidDisparity);
+    for (int y = 0; y < height; ++y) {
+      std::vector<int> right(static_cast<size_t>(width));
+      for (int xr = 0; xr < width; ++xr) {
+        int top = std::min(levels - 1, width - 1 - xr);
+        double best_cost = 0.0;
+        for (int d = 0; d <= top; ++d) {
+          size_t k = fixed.index(xr + d, y);
+          double total = fixed.total_weight[k];
+          double cost = total > 0.0 ? static_cast<double>(fixed.probes[k].horizontal[d]) / total : 0.0;
+          if (d == 0 || cost < best_cost) {
+            right[xr] = d;
+            best_cost = cost;
+          }
+        }
+      }
+      for (int x = 0; x < width; ++x) {
+        size_t i = fixed.index(x, y);
+        int d1 = fixed.winner[i];
+        bool lr_fail = config.lr_enable && static_cast<uint32_t>(std::abs(d1 - right[x - d1])) > config.lr_threshold;
+        bool invalid = fixed.unique_fail[i] || fixed.left_invalid[i] || fixed.right_invalid[fixed.index(x - d1, y)] ||
+                       lr_fail;
+        if (!invalid) exact_right[i] = fixed.refined_disparity[i];
+      }
+    }
+    std::vector<uint16_t> exact_right_out;
+    tmk::median_filter(exact_right, width, height, exact_right_out);
+
+    // Parabola offset without rounding
+    std::vector<double> exact_offset(fixed.pre_median.size(), nan);
+    std::vector<double> exact_offset_out(fixed.pre_median.size(), nan);
+    for (size_t i = 0; i < exact_offset.size(); ++i) {
+      if (fixed.pre_median[i] == tmk::kInvalidDisparity) continue;
+      int d1 = fixed.winner[i];
+      double value = d1;
+      if (fixed.refined[i]) {
+        const std::vector<uint64_t>& h = fixed.probes[i].horizontal;
+        double minus = static_cast<double>(h[d1 - 1]);
+        double plus = static_cast<double>(h[d1 + 1]);
+        value += (minus - plus) / (2.0 * (minus + plus - 2.0 * static_cast<double>(h[d1])));
+      }
+      exact_offset[i] = value;
+    }
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        size_t i = fixed.index(x, y);
+        if (std::isnan(exact_offset[i])) continue;
+        exact_offset_out[i] =
+            tmk::median_window(exact_offset, width, height, x, y, [](double value) { return !std::isnan(value); });
+      }
+    }
+
+    size_t considered = 0, equal = 0, apart = 0, raw_fixed = 0, raw_real = 0;
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        if (scene.is_occluded(x, y)) continue;
+        size_t i = fixed.index(x, y);
+        double truth = scene.truth(x, y);
+        ++considered;
+        equal += fixed.winner[i] == real.winner[i];
+        apart += std::abs(fixed.winner[i] - real.winner[i]) > 1;
+        raw_fixed += std::fabs(fixed.winner[i] - truth) > 1.0;
+        raw_real += std::fabs(real.winner[i] - truth) > 1.0;
+      }
+    }
+    std::printf("%-10s %8.2f %8.2f %9.2f %9.2f %9.2f %9.2f %9.2f\n", tmk::scene_kind_name(params.kind),
+                percent(equal, considered), percent(apart, considered), percent(raw_fixed, considered),
+                percent(raw_real, considered), tmk::count_accuracy(scene, fixed.disparity.data()).bad_percent(),
+                tmk::count_accuracy(scene, exact_right_out.data()).bad_percent(),
+                tmk::count_accuracy(scene, exact_offset_out).bad_percent());
+  }
+  std::printf("Percent of the non-occluded pixels. raw off: the integer winner more than one level off.\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  bool parts = argc == 2 && !std::strcmp(argv[1], "--parts");
+  if (argc > 2 || (argc == 2 && !parts)) {
+    std::fprintf(stderr, "usage: tmk_accuracy [--parts]\n");
     return 2;
+  }
+  if (parts) {
+    print_parts();
+    return 0;
   }
 
   tmk::AccuracyTable table({"fixed-point model", "double model"});
   for (const tmk::SceneParams& params : tmk::accuracy_scenes()) {
-    tmk::Config config = tmk::Config::for_frame(static_cast<uint32_t>(params.width),
-                                                 static_cast<uint32_t>(params.height),
-                                                 static_cast<uint32_t>(params.levels));
+    tmk::Config config = config_for(params);
     tmk::StereoFrame scene = tmk::render_scene(params);
     tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(scene));
     if (!fixed.ran) {
