@@ -197,10 +197,9 @@ the same checks.
 
 The seeds are those that the harness draws for frames 0 to 3 of test seed 1
 (``1000 * seed + frame``), so the list entry of the test and the model tool
-render the same pixels. The set was fixed before any accuracy figure existed
-and is not changed to move a result. The periodic scene has periods inside the
-disparity range and the flat scene has patches far wider than the 31-pixel
-window, which no local matcher resolves. The target counts only the pixels
+render the same pixels. The set is not changed to move a result. The periodic
+scene has periods inside the disparity range and the flat scene has patches
+far wider than the 31-pixel window, which no local matcher resolves. The target counts only the pixels
 that such a matcher gets wrong without marking them invalid.
 
 Refinement is checked with the model's ``check_refinement`` on the block's
