@@ -27,7 +27,6 @@ rtl/tmk_vagg_lane.sv
 rtl/tmk_vagg.sv
 rtl/tmk_hagg_lane.sv
 rtl/tmk_hagg.sv
-rtl/tmk_sel_fifo.sv
 rtl/tmk_sel_finish.sv
 rtl/tmk_sel_merge.sv
 rtl/tmk_sel_norm.sv

@@ -245,9 +245,9 @@ module tmk_sel
       .res_o          (finish_res)
   );
 
-  tmk_sel_fifo #(
-      .Depth(LeftDepth),
-      .Width($bits(tmk_left_res_t))
+  tmk_fifo #(
+      .Depth  (LeftDepth),
+      .entry_t(tmk_left_res_t)
   ) u_left_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -255,10 +255,10 @@ module tmk_sel
       .push_i (finish_valid),
       .data_i (finish_res),
       .full_o (left_fifo_full),
-      .count_o(left_fifo_count),
+      .pop_i  (left_fifo_valid && left_ready_i && !frame_abort_i),
       .valid_o(left_fifo_valid),
-      .ready_i(left_ready_i && !frame_abort_i),
-      .data_o (left_o)
+      .data_o (left_o),
+      .count_o(left_fifo_count)
   );
 
   assign left_valid_o = left_fifo_valid && !frame_abort_i;

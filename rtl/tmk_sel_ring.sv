@@ -182,9 +182,9 @@ module tmk_sel_ring
 
   assign drain_push = drain_active_q && !final_valid_q && !fifo_full;
 
-  tmk_sel_fifo #(
-      .Depth(FifoDepth),
-      .Width($bits(tmk_right_res_t))
+  tmk_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(tmk_right_res_t)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -192,10 +192,10 @@ module tmk_sel_ring
       .push_i (final_valid_q || drain_push),
       .data_i (final_valid_q ? final_q : drain_res),
       .full_o (fifo_full),
-      .count_o(fifo_count),
+      .pop_i  (right_valid_o && right_ready_i),
       .valid_o(right_valid_o),
-      .ready_i(right_ready_i),
-      .data_o (right_o)
+      .data_o (right_o),
+      .count_o(fifo_count)
   );
 
   // Room for the finals on their way, and the next row waits for the drain

@@ -6,7 +6,7 @@ SEL_SOURCES := \
 	rtl/tmk_pkg.sv \
 	rtl/tmk_sel_merge.sv \
 	rtl/tmk_sel_tree.sv \
-	rtl/tmk_sel_fifo.sv \
+	rtl/tmk_fifo.sv \
 	rtl/tmk_sel_finish.sv \
 	rtl/tmk_sel_norm.sv \
 	rtl/tmk_sel_ring.sv \
