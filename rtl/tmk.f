@@ -34,7 +34,6 @@ rtl/tmk_sel_ring.sv
 rtl/tmk_sel_tree.sv
 rtl/tmk_sel.sv
 rtl/tmk_post_delay.sv
-rtl/tmk_post_fifo.sv
 rtl/tmk_post_lr.sv
 rtl/tmk_post_median.sv
 rtl/tmk_post_plane.sv

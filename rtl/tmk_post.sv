@@ -257,9 +257,9 @@ module tmk_post
   logic w_last;
   logic [$clog2(OrderDepth+1)-1:0] order_count;
 
-  tmk_post_fifo #(
-      .Depth(OrderDepth),
-      .Width($bits(order_t))
+  tmk_fifo #(
+      .Depth  (OrderDepth),
+      .entry_t(order_t)
   ) u_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -267,10 +267,10 @@ module tmk_post
       .push_i (aw_load),
       .data_i (order_in),
       .full_o (order_full),
-      .count_o(order_count),
+      .pop_i  (w_handshake && w_last),
       .valid_o(order_valid),
-      .ready_i(w_handshake && w_last),
-      .data_o (order_head)
+      .data_o (order_head),
+      .count_o(order_count)
   );
 
   // Queued when the AW is loaded, because a subordinate may wait for WVALID

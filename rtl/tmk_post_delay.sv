@@ -21,6 +21,7 @@ module tmk_post_delay #(
   localparam int unsigned AddrWidth = $clog2(Depth);
 
   typedef logic [AddrWidth:0] pointer_t;
+  typedef logic [Width-1:0] data_t;
 
   // Input buffer
   logic in_full;
@@ -29,9 +30,9 @@ module tmk_post_delay #(
   logic in_pop;
   logic [1:0] in_count;
 
-  tmk_post_fifo #(
-      .Depth(2),
-      .Width(Width)
+  tmk_fifo #(
+      .Depth  (2),
+      .entry_t(data_t)
   ) u_in (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -39,10 +40,10 @@ module tmk_post_delay #(
       .push_i (valid_i && ready_o),
       .data_i (data_i),
       .full_o (in_full),
-      .count_o(in_count),
+      .pop_i  (in_pop),
       .valid_o(in_valid),
-      .ready_i(in_pop),
-      .data_o (in_data)
+      .data_o (in_data),
+      .count_o(in_count)
   );
 
   assign ready_o = !in_full;
@@ -98,9 +99,9 @@ module tmk_post_delay #(
   );
 
   // Output buffer
-  tmk_post_fifo #(
-      .Depth(2),
-      .Width(Width)
+  tmk_fifo #(
+      .Depth  (2),
+      .entry_t(data_t)
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -108,10 +109,10 @@ module tmk_post_delay #(
       .push_i (read_pending_q),
       .data_i (ram_rdata),
       .full_o (out_full),
-      .count_o(out_count),
+      .pop_i  (valid_o && ready_i),
       .valid_o(valid_o),
-      .ready_i(ready_i),
-      .data_o (data_o)
+      .data_o (data_o),
+      .count_o(out_count)
   );
 
   // Assertions

@@ -339,9 +339,9 @@ module tmk_post_median
     end
   end
 
-  tmk_post_fifo #(
-      .Depth(FifoDepth),
-      .Width($bits(result_t))
+  tmk_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(result_t)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -349,10 +349,10 @@ module tmk_post_median
       .push_i (stage2_valid_q),
       .data_i (result_d),
       .full_o (fifo_full),
-      .count_o(fifo_count),
+      .pop_i  (pop),
       .valid_o(valid_o),
-      .ready_i(ready_i),
-      .data_o (result)
+      .data_o (result),
+      .count_o(fifo_count)
   );
 
   assign disp_o = result.disp;

@@ -5,7 +5,7 @@ POST_BUILD := build/unit/post
 POST_SOURCES := \
 	rtl/tmk_pkg.sv \
 	rtl/tmk_ram_sp.sv \
-	rtl/tmk_post_fifo.sv \
+	rtl/tmk_fifo.sv \
 	rtl/tmk_post_delay.sv \
 	rtl/tmk_post_lr.sv \
 	rtl/tmk_post_median.sv \
