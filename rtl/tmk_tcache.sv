@@ -74,7 +74,7 @@ module tmk_tcache
   logic                                                 flush;
 
   tmk_sample_t                                          input_sample;
-  logic                                                 input_empty;
+  logic                                                 input_valid;
   logic                                                 input_full;
   logic                                                 input_pop;
 
@@ -85,7 +85,7 @@ module tmk_tcache
   logic        [               Banks-1:0]               miss_full;
 
   entry_t                                               fifo_entry;
-  logic                                                 fifo_empty;
+  logic                                                 fifo_valid;
   logic                                                 fifo_full;
   logic                                                 fifo_pop;
 
@@ -105,7 +105,7 @@ module tmk_tcache
   assign flush = frame_start_i || frame_abort_i;
 
   // Input skid buffer, so that ready comes from a flop
-  tmk_tcache_fifo #(
+  tmk_fifo #(
       .Depth  (InputDepth),
       .entry_t(tmk_sample_t)
   ) u_input (
@@ -114,10 +114,10 @@ module tmk_tcache
       .flush_i(flush),
       .push_i (sample_valid_i && !input_full),
       .data_i (sample_i),
-      .pop_i  (input_pop),
-      .data_o (input_sample),
-      .empty_o(input_empty),
       .full_o (input_full),
+      .pop_i  (input_pop),
+      .valid_o(input_valid),
+      .data_o (input_sample),
       .count_o(input_count)
   );
 
@@ -134,7 +134,7 @@ module tmk_tcache
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .sample_i       (input_sample),
-      .sample_valid_i (!input_empty),
+      .sample_valid_i (input_valid),
       .sample_pop_o   (input_pop),
       .entry_o        (tag_entry),
       .entry_push_o   (tag_entry_push),
@@ -170,7 +170,7 @@ module tmk_tcache
   );
 
   // Samples in order between the stages
-  tmk_tcache_fifo #(
+  tmk_fifo #(
       .Depth  (FifoDepth),
       .entry_t(entry_t)
   ) u_fifo (
@@ -179,10 +179,10 @@ module tmk_tcache
       .flush_i(flush),
       .push_i (tag_entry_push),
       .data_i (tag_entry),
-      .pop_i  (fifo_pop),
-      .data_o (fifo_entry),
-      .empty_o(fifo_empty),
       .full_o (fifo_full),
+      .pop_i  (fifo_pop),
+      .valid_o(fifo_valid),
+      .data_o (fifo_entry),
       .count_o(fifo_count)
   );
 
@@ -194,7 +194,7 @@ module tmk_tcache
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .entry_i        (fifo_entry),
-      .entry_valid_i  (!fifo_empty),
+      .entry_valid_i  (fifo_valid),
       .entry_pop_o    (fifo_pop),
       .filled_i       (filled),
       .release_valid_o(release_valid),
@@ -222,7 +222,7 @@ module tmk_tcache
 
   // Sample FIFO bounds
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_entry_push |-> !fifo_full);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> !fifo_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> fifo_valid);
 `endif
 
 endmodule

@@ -88,7 +88,7 @@ module tmk_tcache_data
   tmk_quad_t                                     read_quad;
 
   // Quad buffer
-  logic                                          quad_empty;
+  logic                                          quad_fifo_valid;
   logic                                          quad_full;
   logic      [QuadCountWidth-1:0]                quad_count;
   logic                                          quad_room;
@@ -256,7 +256,7 @@ module tmk_tcache_data
     end
   end
 
-  tmk_tcache_fifo #(
+  tmk_fifo #(
       .Depth  (QuadDepth),
       .entry_t(tmk_quad_t)
   ) u_quad_fifo (
@@ -265,14 +265,14 @@ module tmk_tcache_data
       .flush_i(flush_i),
       .push_i (read_valid_q),
       .data_i (read_quad),
-      .pop_i  (quad_valid_o && quad_ready_i),
-      .data_o (quad_o),
-      .empty_o(quad_empty),
       .full_o (quad_full),
+      .pop_i  (quad_valid_o && quad_ready_i),
+      .valid_o(quad_fifo_valid),
+      .data_o (quad_o),
       .count_o(quad_count)
   );
 
-  assign quad_valid_o = !quad_empty && !flush_i;
+  assign quad_valid_o = quad_fifo_valid && !flush_i;
 
   // Assertions
 `ifndef SYNTHESIS

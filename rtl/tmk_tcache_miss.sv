@@ -36,7 +36,7 @@ module tmk_tcache_miss
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   miss_t [     Banks-1:0]                      queue_head;
-  logic  [     Banks-1:0]                      queue_empty;
+  logic  [     Banks-1:0]                      queue_valid;
   logic  [     Banks-1:0]                      queue_pop;
   // The queues report space through full
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,7 +71,7 @@ module tmk_tcache_miss
   logic                                        miss_q;
 
   for (genvar b = 0; b < Banks; b++) begin : gen_queue
-    tmk_tcache_fifo #(
+    tmk_fifo #(
         .Depth  (QueueDepth),
         .entry_t(miss_t)
     ) u_queue (
@@ -80,10 +80,10 @@ module tmk_tcache_miss
         .flush_i(flush_i),
         .push_i (miss_push_i[b]),
         .data_i (miss_i[b]),
-        .pop_i  (queue_pop[b]),
-        .data_o (queue_head[b]),
-        .empty_o(queue_empty[b]),
         .full_o (miss_full_o[b]),
+        .pop_i  (queue_pop[b]),
+        .valid_o(queue_valid[b]),
+        .data_o (queue_head[b]),
         .count_o(queue_count[b])
     );
   end
@@ -92,12 +92,12 @@ module tmk_tcache_miss
 
   // Round-robin pick, starting after the last bank served
   always_comb begin
-    pick_valid = (queue_empty != '1);
+    pick_valid = (queue_valid != '0);
     pick = last_pick_q;
     for (int i = Banks; i >= 1; i--) begin
       logic [BankWidth-1:0] candidate;
       candidate = last_pick_q + BankWidth'(i);
-      if (!queue_empty[candidate]) begin
+      if (queue_valid[candidate]) begin
         pick = candidate;
       end
     end

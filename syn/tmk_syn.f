@@ -11,7 +11,6 @@ rtl/tmk_mesh_fifo.sv
 rtl/tmk_mesh_pixel.sv
 rtl/tmk_mesh.sv
 rtl/tmk_tcache_data.sv
-rtl/tmk_tcache_fifo.sv
 rtl/tmk_tcache_miss.sv
 rtl/tmk_tcache_tag.sv
 rtl/tmk_tcache.sv

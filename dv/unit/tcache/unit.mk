@@ -5,7 +5,7 @@ TCACHE_SOURCES := \
   rtl/tmk_pkg.sv \
   rtl/tmk_ram_sp.sv \
   rtl/tmk_rd.sv \
-  rtl/tmk_tcache_fifo.sv \
+  rtl/tmk_fifo.sv \
   rtl/tmk_tcache_tag.sv \
   rtl/tmk_tcache_miss.sv \
   rtl/tmk_tcache_data.sv \
