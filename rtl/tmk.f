@@ -7,7 +7,6 @@ rtl/tmk_rd.sv
 rtl/tmk_mesh_camera.sv
 rtl/tmk_mesh_column.sv
 rtl/tmk_mesh_fetch.sv
-rtl/tmk_mesh_fifo.sv
 rtl/tmk_mesh_pixel.sv
 rtl/tmk_mesh.sv
 rtl/tmk_tcache_data.sv

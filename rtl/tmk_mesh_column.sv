@@ -255,25 +255,30 @@ module tmk_mesh_column
   end
 
   // Column FIFO
-  logic column_empty;
+  logic column_fifo_valid;
+  // The pending count keeps the FIFO from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic column_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(FifoDepth+1)-1:0] column_count;
 
-  tmk_mesh_fifo #(
-      .Depth (FifoDepth),
-      .data_t(column_t[1:0])
+  tmk_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(column_t[1:0])
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear),
+      .flush_i(clear),
       .push_i (product_valid_q && !clear),
       .data_i (column_value),
+      .full_o (column_full),
       .pop_i  (column_pop_i && !clear),
+      .valid_o(column_fifo_valid),
       .data_o (column_o),
-      .empty_o(column_empty),
       .count_o(column_count)
   );
 
-  assign column_valid_o = !column_empty && !frame_abort_i;
+  assign column_valid_o = column_fifo_valid && !frame_abort_i;
 
   // Reads in flight and values waiting
   always_ff @(posedge clk_i or negedge rst_ni) begin

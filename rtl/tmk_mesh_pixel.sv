@@ -246,7 +246,11 @@ module tmk_mesh_pixel
 
   // Sample FIFO and output order
   entry_t                           head;
-  logic                             fifo_empty;
+  logic                             fifo_valid;
+  // The pending count keeps the FIFO from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [$clog2(FifoDepth+1)-1:0] fifo_count;
   logic                             phase_q;
   logic                             handshake;
@@ -255,18 +259,19 @@ module tmk_mesh_pixel
   assign handshake = sample_valid_o && sample_ready_i;
   assign pop = handshake && (!Chroma || phase_q);
 
-  tmk_mesh_fifo #(
-      .Depth (FifoDepth),
-      .data_t(entry_t)
+  tmk_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(entry_t)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear),
+      .flush_i(clear),
       .push_i (tap_valid_q && !clear),
       .data_i (tap_q),
+      .full_o (fifo_full),
       .pop_i  (pop),
+      .valid_o(fifo_valid),
       .data_o (head),
-      .empty_o(fifo_empty),
       .count_o(fifo_count)
   );
 
@@ -281,7 +286,7 @@ module tmk_mesh_pixel
   end
 
   assign sample_o       = head[Chroma?phase_q : 1'b0];
-  assign sample_valid_o = !fifo_empty && !frame_abort_i;
+  assign sample_valid_o = fifo_valid && !frame_abort_i;
 
   // Pixels in the tap stage and the FIFO
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,7 +4,7 @@ MESH_BUILD := build/unit/mesh
 MESH_SOURCES := \
   rtl/tmk_pkg.sv \
   rtl/tmk_ram_sp.sv \
-  rtl/tmk_mesh_fifo.sv \
+  rtl/tmk_fifo.sv \
   rtl/tmk_mesh_fetch.sv \
   rtl/tmk_mesh_column.sv \
   rtl/tmk_mesh_pixel.sv \
