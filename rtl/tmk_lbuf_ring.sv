@@ -60,6 +60,11 @@ module tmk_lbuf_ring
   word_t                                    queue_word;
   logic                                     queue_valid;
   logic                                     queue_ready;
+  logic                                     queue_full;
+  // Queue occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [             1:0]                queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Writer
   row_t                                     wr_row_q;
@@ -98,20 +103,23 @@ module tmk_lbuf_ring
   assign word_ready_o = active_q && !in_done && queue_ready;
   assign accept       = word_valid_i && word_ready_o;
 
-  tmk_lbuf_fifo #(
+  tmk_fifo #(
       .Depth  (2),
       .entry_t(word_t)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(frame_start_i || frame_abort_i),
+      .push_i (accept),
       .data_i (word_i),
-      .valid_i(accept),
-      .ready_o(queue_ready),
-      .data_o (queue_word),
+      .full_o (queue_full),
+      .pop_i  (commit),
       .valid_o(queue_valid),
-      .ready_i(commit)
+      .data_o (queue_word),
+      .count_o(queue_count)
   );
+
+  assign queue_ready = !queue_full;
 
   // Flow control
   assign may_write = (wr_row_q < lim_row_q) || ((wr_row_q == lim_row_q) && (wr_col_q < rd_col_q));

@@ -15,7 +15,6 @@ rtl/tmk_tcache_tag.sv
 rtl/tmk_tcache.sv
 rtl/tmk_remap_interp.sv
 rtl/tmk_remap.sv
-rtl/tmk_lbuf_fifo.sv
 rtl/tmk_lbuf_ring.sv
 rtl/tmk_lbuf.sv
 rtl/tmk_cwgt_census.sv

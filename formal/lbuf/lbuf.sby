@@ -15,8 +15,8 @@ full: depth 47
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DSYNTHESIS -DFORMAL tmk_pkg.sv tmk_ram_sp.sv tmk_lbuf_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
-full: read_slang -DSYNTHESIS -DFORMAL -DFULL_RATE tmk_pkg.sv tmk_ram_sp.sv tmk_lbuf_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+bmc: read_slang -DSYNTHESIS -DFORMAL tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+full: read_slang -DSYNTHESIS -DFORMAL -DFULL_RATE tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
 prep -top tmk_lbuf_ring_proof
 memory_map
 opt -fast
@@ -24,6 +24,6 @@ opt -fast
 [files]
 ../../rtl/tmk_pkg.sv
 ../../rtl/tmk_ram_sp.sv
-../../rtl/tmk_lbuf_fifo.sv
+../../rtl/tmk_fifo.sv
 ../../rtl/tmk_lbuf_ring.sv
 tmk_lbuf_ring_proof.sv

@@ -5,7 +5,7 @@ LBUF_BUILD := build/unit/lbuf
 LBUF_SOURCES := \
 	rtl/tmk_pkg.sv \
 	rtl/tmk_ram_sp.sv \
-	rtl/tmk_lbuf_fifo.sv \
+	rtl/tmk_fifo.sv \
 	rtl/tmk_lbuf_ring.sv \
 	rtl/tmk_lbuf.sv \
 	rtl/tmk_cwgt_census.sv \
