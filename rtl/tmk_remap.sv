@@ -43,10 +43,8 @@ module tmk_remap
   localparam int unsigned Channels = 4;
   localparam int unsigned Taps = 4;
   localparam int unsigned FifoDepth = 8;
-  localparam int unsigned PointerWidth = $clog2(FifoDepth);
   localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
 
-  typedef logic [PointerWidth-1:0] pointer_t;
   typedef logic [CountWidth-1:0] count_t;
 
   logic clear;
@@ -157,61 +155,45 @@ module tmk_remap
   );
 
   // Output FIFO
-  tmk_rect_px_t [FifoDepth-1:0] entry_q;
-  pointer_t                     read_q;
-  pointer_t                     write_q;
-  count_t                       count_q;
-  logic                         push;
-  logic                         pop;
+  logic   fifo_valid;
+  // The pending count keeps the FIFO from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_t fifo_count;
+  logic   pop;
 
-  function automatic pointer_t next_pointer(input pointer_t pointer);
-    return (pointer == pointer_t'(FifoDepth - 1)) ? '0 : pointer + 1'b1;
-  endfunction
+  tmk_fifo #(
+      .Depth  (FifoDepth),
+      .entry_t(tmk_rect_px_t)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(clear),
+      .push_i (interp_valid),
+      .data_i (interp_px),
+      .full_o (fifo_full),
+      .pop_i  (pop),
+      .valid_o(fifo_valid),
+      .data_o (px_o),
+      .count_o(fifo_count)
+  );
 
-  assign push = interp_valid && !clear;
-  assign pop  = px_valid_o && px_ready_i;
+  assign pop        = px_valid_o && px_ready_i;
+  assign px_valid_o = fifo_valid && !frame_abort_i;
 
+  // Pixels started and not yet taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q    <= '0;
-      write_q   <= '0;
-      count_q   <= '0;
       pending_q <= '0;
     end else if (clear) begin
-      read_q    <= '0;
-      write_q   <= '0;
-      count_q   <= '0;
       pending_q <= '0;
-    end else begin
-      if (push) begin
-        write_q <= next_pointer(write_q);
-      end
-      if (pop) begin
-        read_q <= next_pointer(read_q);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-      if (fire && !pop) begin
-        pending_q <= pending_q + 1'b1;
-      end else if (pop && !fire) begin
-        pending_q <= pending_q - 1'b1;
-      end
+    end else if (fire && !pop) begin
+      pending_q <= pending_q + 1'b1;
+    end else if (pop && !fire) begin
+      pending_q <= pending_q - 1'b1;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < FifoDepth; i++) begin
-      if (push && (write_q == pointer_t'(i))) begin
-        entry_q[i] <= interp_px;
-      end
-    end
-  end
-
-  assign px_o       = entry_q[read_q];
-  assign px_valid_o = (count_q != '0) && !frame_abort_i;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -252,16 +234,9 @@ module tmk_remap
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> luma_q.outside == chroma_q.outside)
   else $error("tmk_remap: luma and chroma quads disagree on the outside flag");
 
-  // FIFO bounds
+  // Every pixel started has a FIFO entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push && !pop |-> count_q < count_t'(FifoDepth))
-  else $error("tmk_remap: output FIFO overflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
-  else $error("tmk_remap: output FIFO underflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pending_q <= count_t'(FifoDepth)) && (pending_q >= count_q))
+                   (pending_q <= count_t'(FifoDepth)) && (pending_q >= fifo_count))
   else $error("tmk_remap: pending count out of bounds");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_abort_i |-> !px_valid_o)

@@ -36,6 +36,7 @@ $(MESH_BUILD)/Vtb_mesh: $(MESH_SOURCES) dv/unit/mesh/unit.mk
 REMAP_BUILD := build/unit/remap
 REMAP_SOURCES := \
   rtl/tmk_pkg.sv \
+  rtl/tmk_fifo.sv \
   rtl/tmk_remap_interp.sv \
   rtl/tmk_remap.sv \
   dv/unit/mesh/tb_remap.sv
