@@ -48,7 +48,6 @@ module tmk_mesh_fetch
   localparam int unsigned TagBufferLsb = RdTagWidth - 3;
   localparam int unsigned TagOffsetWidth = 4;
   localparam int unsigned OffsetWidth = TagOffsetWidth + 2;
-  localparam int unsigned BurstBeats = 16;
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [NodeRowWidth-1:0] node_row_t;
@@ -81,7 +80,6 @@ module tmk_mesh_fetch
 
   logic                         start_row;
   logic                         load_req;
-  logic        [           8:0] boundary_beats;
   logic        [           4:0] burst_beats;
   logic        [NodeRowWidth:0] row_limit;
 
@@ -91,16 +89,7 @@ module tmk_mesh_fetch
   assign load_req = in_row_q && !frame_abort_i && (!req_valid_q || req_ready_i);
 
   // Burst length: the rest of the row, at most 16 beats, up to the 4 KB boundary
-  assign boundary_beats = 9'd256 - {1'b0, burst_addr_q[11:4]};
-  always_comb begin
-    burst_beats = 5'(BurstBeats);
-    if ({3'b0, beats_left_q} < 9'(burst_beats)) begin
-      burst_beats = 5'(beats_left_q);
-    end
-    if (boundary_beats < 9'(burst_beats)) begin
-      burst_beats = 5'(boundary_beats);
-    end
-  end
+  assign burst_beats = tmk_burst_beats(burst_addr_q[11:4], coord_t'(beats_left_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -403,4 +403,27 @@ package tmk_pkg;
     logic                 frame_last;
   } tmk_right_res_t;
 
+  // ---------------------------------------------------------------------------
+  // Shared functions
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MaxBurstBeats = 16;
+
+  // Beats of the next burst of 16-byte beats: at most 16, no more than the row
+  // has left, and never across a 4 KB boundary. page_beat is address bits 11:4.
+  function automatic logic [4:0] tmk_burst_beats(input logic [7:0] page_beat,
+                                                 input coord_t beats_left);
+    logic [8:0] page_left;
+    logic [4:0] beats;
+    page_left = 9'd256 - {1'b0, page_beat};
+    beats = 5'(MaxBurstBeats);
+    if (beats_left < coord_t'(beats)) begin
+      beats = 5'(beats_left);
+    end
+    if (page_left < 9'(beats)) begin
+      beats = 5'(page_left);
+    end
+    return beats;
+  endfunction
+
 endpackage

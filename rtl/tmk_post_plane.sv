@@ -36,7 +36,6 @@ module tmk_post_plane
   localparam int unsigned PixelsPerBeat = DataWidth / (8 * PixelBytes);
   localparam int unsigned LaneIndexWidth = $clog2(PixelsPerBeat);
   localparam int unsigned IndexWidth = $clog2(QueueDepth);
-  localparam int unsigned MaxBurst = 16;
   localparam int unsigned RowBeatWidth = CoordWidth;
 
   typedef logic [IndexWidth:0] pointer_t;
@@ -99,26 +98,16 @@ module tmk_post_plane
   logic done_q;
   row_beat_t row_beats;
   row_beat_t row_left;
-  logic [8:0] page_left;
   logic [4:0] burst_beats;
   pointer_t unclaimed;
   logic take;
   logic row_end;
 
-  assign row_beats = (PixelBytes == 2) ? row_beat_t'(width_i >> 3) : row_beat_t'(width_i >> 4);
-  assign row_left  = row_beats - beat_index_q;
-  assign page_left = 9'd256 - 9'(addr_q[11:4]);
-  assign unclaimed = write_q - claim_q;
+  assign row_beats     = (PixelBytes == 2) ? row_beat_t'(width_i >> 3) : row_beat_t'(width_i >> 4);
+  assign row_left      = row_beats - beat_index_q;
+  assign unclaimed     = write_q - claim_q;
 
-  always_comb begin
-    burst_beats = 5'(MaxBurst);
-    if (row_left < row_beat_t'(burst_beats)) begin
-      burst_beats = 5'(row_left);
-    end
-    if (page_left < 9'(burst_beats)) begin
-      burst_beats = 5'(page_left);
-    end
-  end
+  assign burst_beats   = tmk_burst_beats(addr_q[11:4], coord_t'(row_left));
 
   assign burst_valid_o = !done_q && !drop_i && (unclaimed >= pointer_t'(burst_beats));
   assign burst_addr_o  = addr_q;
