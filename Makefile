@@ -25,6 +25,22 @@ define tmk_sim
 	$(BUILD)/$(1)/V$(2) $(SIM_ARGS) $(5)
 endef
 
+# $(eval $(call tmk_unit,NAME,TOP,SOURCES,SEEDS,FLAGS)) adds unit-NAME, which builds the
+# testbench TOP once into build/unit/NAME and runs it on each seed, passed as +seed=N.
+# FLAGS are added to the common Verilator options.
+UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2
+
+define tmk_unit
+UNIT_TESTS += unit-$(1)
+.PHONY: unit-$(1)
+unit-$(1): $(BUILD)/unit/$(1)/V$(2)
+	$(foreach seed,$(4),$(BUILD)/unit/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(seed) +seed=$(seed) && ) true
+
+$(BUILD)/unit/$(1)/V$(2): $(3) $(lastword $(MAKEFILE_LIST))
+	mkdir -p $(BUILD)/unit/$(1)
+	$(UNIT_VERILATOR) $(5) --top-module $(2) -Mdir $(BUILD)/unit/$(1) -o V$(2) $(3)
+endef
+
 UNIT_TESTS :=
 TOP_TESTS :=
 MODEL_TESTS :=

@@ -491,7 +491,7 @@ module tb_lbuf;
 
   initial begin
     int unsigned seed = 1;
-    if ($value$plusargs("tb_seed=%d", seed)) begin
+    if ($value$plusargs("seed=%d", seed)) begin
       rng_scene ^= seed * 32'h9e37_79b9;
       rng_driver ^= seed * 32'h85eb_ca6b;
       rng_reader ^= seed * 32'hc2b2_ae35;

@@ -1,12 +1,9 @@
 # Selection unit test: tmk_sel against the behavioural model in the testbench
-UNIT_TESTS += unit-sel
-
-SEL_BUILD := build/unit/sel
 SEL_SOURCES := \
 	rtl/tmk_pkg.sv \
+	rtl/tmk_fifo.sv \
 	rtl/tmk_sel_merge.sv \
 	rtl/tmk_sel_tree.sv \
-	rtl/tmk_fifo.sv \
 	rtl/tmk_sel_finish.sv \
 	rtl/tmk_sel_norm.sv \
 	rtl/tmk_sel_ring.sv \
@@ -17,12 +14,4 @@ SEL_SOURCES := \
 SEL_SEED_FIRST := 11
 SEL_SEED_SECOND := 2027
 
-.PHONY: unit-sel
-unit-sel: $(SEL_BUILD)/Vtb_sel
-	$(SEL_BUILD)/Vtb_sel +verilator+rand+reset+2 +verilator+seed+$(SEL_SEED_FIRST) +seed=$(SEL_SEED_FIRST)
-	$(SEL_BUILD)/Vtb_sel +verilator+rand+reset+2 +verilator+seed+$(SEL_SEED_SECOND) +seed=$(SEL_SEED_SECOND)
-
-$(SEL_BUILD)/Vtb_sel: $(SEL_SOURCES) dv/unit/sel/unit.mk
-	mkdir -p $(SEL_BUILD)
-	verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
-		-O2 --top-module tb_sel -Mdir $(SEL_BUILD) -o Vtb_sel $(SEL_SOURCES)
+$(eval $(call tmk_unit,sel,tb_sel,$(SEL_SOURCES),$(SEL_SEED_FIRST) $(SEL_SEED_SECOND)))
