@@ -212,3 +212,137 @@ Both were fixed at the cause, and each directed case fails on the old RTL.
      - high
      - W beats of a burst may go out from the cycle its AW is raised.
      - ``unit-post`` with AWREADY after WVALID and after the last W beat
+
+Review of the RTL
+=================
+
+A pass over the RTL looked for logic written more than once. The flop FIFO had
+been written six times, and the burst-length rule and the unit testbench build
+twice or more. Each was replaced by one shared piece. Every unit kept its FIFO
+depths and the cycle on which its ready and valid change, so results stay
+bit-exact at the same throughput.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The same flop FIFO stood in five modules (``tmk_lbuf_fifo``,
+       ``tmk_mesh_fifo``, ``tmk_post_fifo``, ``tmk_sel_fifo`` and
+       ``tmk_tcache_fifo``) and once inline in ``tmk_remap``, each with its
+       own port names and its own checks. The mesh and tile-cache copies
+       did not check that the head holds while it waits, and the tile-cache
+       copy flagged a push into a full FIFO even with a pop in the same cycle,
+       which the mesh, post and selection copies allow. A fix in one copy
+       would not have reached the others.
+     - low
+     - Every instance is a ``tmk_fifo`` of the same depth, and the six copies
+       are deleted. Units with a width parameter pass a packed type. Ready
+       still comes from ``full_o`` or from the unit's own credit or pending
+       counter, as before. ``tmk_fifo`` checks push when full without a pop,
+       pop when empty, the count bound and a stable head.
+     - ``unit-sel``, ``unit-post``, ``unit-tcache``, ``unit-mesh``,
+       ``unit-remap`` and ``unit-lbuf``, which print the same cycle counts
+       as before the change; ``formal-lbuf``; ``path_16x16_d16``,
+       ``mesh_radial``, ``path_1280x48_d128_random``, ``err_read_slverr``,
+       ``full_reset_configuration`` and ``path_throughput_identity``
+       (7.972 cycles per pixel); mutants m055 to m057 in ``tmk_fifo``
+   * - F2
+     - The mesh fetcher and the write manager each cut a burst of 16-byte
+       beats at 16 beats, at the rest of the row and at the 4 KB boundary,
+       in two copies of the same comparison chain.
+     - low
+     - One function, ``tmk_burst_beats`` in ``tmk_pkg``, serves both.
+     - ``unit-mesh``, ``unit-post`` and the top-level tests of F1
+   * - F3
+     - Five ``unit.mk`` files held six near-identical rules that each spelled
+       out the Verilator build and the seed runs, and they had drifted
+       (``tb_lbuf`` read ``+tb_seed`` where the others read ``+seed``).
+     - low
+     - One template, ``tmk_unit`` in the Makefile, builds and runs every
+       unit testbench from its source list, seeds and extra flags, and
+       passes the seed as ``+seed``. The aggregation testbench still has its
+       own rule.
+     - Every ``unit-*`` target of F1
+
+Repeated code
+-------------
+
+The RTL and the unit testbenches were searched for runs of six or more lines
+that are the same or of the same shape. Run after the five FIFO modules were
+replaced, the RTL search found 225 pairs, of which the 60 largest were
+examined, and the testbench search found 35, all of which were examined. Pairs
+inside ``tmk_hagg``, ``tmk_vagg`` and their lanes, in the register testbench
+and in the aggregation testbench are left to the reviews of those units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Pairs
+     - Outcome
+   * - ``tmk_fifo`` and the output FIFO of ``tmk_remap``
+     - Merged (F1).
+   * - ``tmk_mesh_fetch`` and ``tmk_post_plane`` burst length
+     - Merged (F2).
+   * - The ``unit.mk`` files of lbuf, mesh, remap, post, sel and tcache
+     - Merged (F3). What is left alike is the list of source files of each
+       unit, which is the per-unit input of the template.
+   * - Port and parameter lists: ``tmk_post_lr`` and ``tmk_post_median``,
+       ``tmk_rd`` and ``tmk_regs``, ``tmk_mesh_camera`` with
+       ``tmk_mesh_column``, ``tmk_mesh_fetch`` and ``tmk_mesh_pixel``,
+       ``tmk_tcache_data`` and ``tmk_tcache_tag``, ``tmk_lbuf`` and
+       ``tmk_rd``, ``tmk_post_delay`` and ``tmk_post_plane``, ``tmk_post``
+       and ``tmk_sel_finish``, and the port connections of the testbench
+       instances
+     - Kept apart. Port lists and connections by name, no logic.
+   * - Struct fields and declarations: ``tmk_pkg`` streams, ``tmk_tcache``
+       entries, the local result struct of ``tmk_sel``, and the signal
+       declarations of ``tmk_rd``, ``tmk_regs``, ``tmk_tcache*``,
+       ``tmk_cwgt*``, ``tmk_lbuf_ring`` and ``tmk_sel*``
+     - Kept apart. Each struct is a different stream, and declarations carry
+       no logic.
+   * - Reset and flush blocks of valid flags and counters (``tmk_regs``,
+       ``tmk_sel``, ``tmk_sel_finish``, ``tmk_sel_ring``, ``tmk_cwgt_census``,
+       ``tmk_mesh_column`` stages, ``tmk_mesh_pixel``, ``tmk_tcache_data``,
+       ``tmk_tcache_tag``, ``tmk_tcache_miss``, ``tmk_post``,
+       ``tmk_post_median``, ``tmk_post_lr``, ``tmk_post_delay``, ``tmk_rd``,
+       ``tmk_remap``)
+     - Kept apart. The same reset pattern on different registers.
+   * - Valid delay lines of ``tmk_sel_finish``, ``tmk_sel_norm`` and
+       ``tmk_sel_tree``
+     - Kept apart. Each is one shift register beside its own payload
+       pipeline, of a different length, and a shared module would need more
+       ports than the lines it saves.
+   * - Pending counters of ``tmk_mesh_column`` and ``tmk_mesh_pixel``
+     - Kept apart. An up and down counter of three lines counting different
+       events.
+   * - Raster position counters of ``tmk_lbuf_ring`` (input and commit),
+       ``tmk_cwgt_weight`` and ``tmk_post``
+     - Kept apart. Row and column counters of different widths, and the ones
+       in ``tmk_cwgt_weight`` and ``tmk_post`` only feed assertions.
+   * - AR fields of ``tmk_rd`` and AW fields of ``tmk_post``
+     - Kept apart. The two channels are different type parameters, which a
+       package function cannot return, and every field is a constant.
+   * - Handshake stability assertions of ``tmk_mesh_fetch``,
+       ``tmk_mesh_pixel`` and ``tmk_remap``
+     - Kept apart. One property per interface, placed at the end of the
+       module that drives it.
+   * - ``next_buffer`` in ``tmk_mesh_column`` and ``tmk_mesh_fetch``, and
+       ``next_pointer`` in ``tmk_fifo``
+     - Kept apart. A two-line wrapping increment on a width that each module
+       sets, which a package function cannot take as a parameter.
+   * - Left and right result checks of ``tb_sel``, left and right drivers of
+       ``tb_post``, field checks of ``tb_lbuf``
+     - Kept apart. The two streams have different struct types.
+   * - ``mismatch`` in ``tb_mesh`` and ``tb_remap``, and the start-up of
+       ``tb_post`` and ``tb_sel`` (seed, reset release, pass or fail)
+     - Kept apart. Five to six lines that read each testbench's own error
+       count and cycle counter.
+   * - Random words of ``tb_fakeram7`` and ``tb_ram_check``
+     - Kept apart. The width is a parameter of each module.
