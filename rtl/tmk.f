@@ -2,6 +2,7 @@
 rtl/tmk_pkg.sv
 rtl/tmk_ram_sp.sv
 rtl/tmk_fifo.sv
+rtl/tmk_credit_fifo.sv
 rtl/tmk_regs.sv
 rtl/tmk_rd.sv
 rtl/tmk_mesh_camera.sv

@@ -1,11 +1,12 @@
 // Horizontal aggregation: adds the vertical sums of the last 31 column steps
 // under the horizontal weights of the output pixel, one group per cycle.
 //
-// Every group enters the lane windows when it leaves the input register. Only
-// the groups of steps with out_valid take a pipeline slot and an output FIFO
-// entry, and they are issued against free FIFO entries, so group_ready_i never
-// reaches the lanes. Window columns older than the frame are masked by a count
-// of the steps seen since frame start.
+// Every group is written into the lane windows when it leaves the input
+// register. The windows are column-cyclic: a step writes slot slot_q and the
+// data never moves, so we rotate the step's weight codes into slot order
+// instead, once per step, and share them with every lane. Only the groups of
+// steps with out_valid take a pipeline slot, issued against free output FIFO
+// entries, so group_ready_i never reaches the lanes.
 module tmk_hagg
   import tmk_pkg::*;
 #(
@@ -33,15 +34,16 @@ module tmk_hagg
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned Columns = WindowSize - 1;
   localparam int unsigned SeenWidth = $clog2(Columns + 1);
+  localparam int unsigned SlotWidth = $clog2(Columns);
   localparam int unsigned Stages = 5;
   localparam int unsigned FifoDepth = Stages + 2;
-  localparam int unsigned PtrWidth = $clog2(FifoDepth);
-  localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned GroupCountWidth = DispWidth + 1 - LaneWidth;
 
   if (Lanes != LaneCount || Cfg.MaxDisp / Cfg.Lanes != 2 ** GroupWidth) begin : gen_config_check
     $error("tmk_hagg: configuration does not match the package widths");
   end
+
+  typedef wcode_t [WindowSize-1:0] weights_t;
 
   typedef struct packed {
     logic [GroupWidth-1:0] group;
@@ -66,13 +68,15 @@ module tmk_hagg
   // Input register
   logic in_valid_q;
   tmk_vgroup_t in_q;
-  logic [CountWidth-1:0] credit_q;
+  logic credit_available;
   logic advance;
   logic issue;
   logic accept;
+  logic step_end;
 
-  assign advance = in_valid_q && !flush && (!in_q.side.out_valid || credit_q < CountWidth'(FifoDepth));
+  assign advance = in_valid_q && !flush && (!in_q.side.out_valid || credit_available);
   assign issue = advance && in_q.side.out_valid;
+  assign step_end = advance && in_q.group_last;
   assign group_ready_o = flush || !in_valid_q || advance;
   assign accept = group_valid_i && group_ready_o && !flush;
 
@@ -94,43 +98,60 @@ module tmk_hagg
     end
   end
 
-  // Steps entered since frame start, up to a full window
+  // Steps entered since frame start, up to a full window, and the window slot
+  // that the step in the input register writes
   logic [SeenWidth-1:0] seen_q;
+  logic [SeenWidth-1:0] seen_d;
+  logic [SlotWidth-1:0] slot_q;
+  logic [SlotWidth-1:0] slot_d;
+
+  assign seen_d = (step_end && seen_q != SeenWidth'(Columns)) ? seen_q + 1'b1 : seen_q;
+  assign slot_d = !step_end ? slot_q : (slot_q == SlotWidth'(Columns - 1)) ? '0 : slot_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
+      slot_q <= '0;
     end else if (flush) begin
       seen_q <= '0;
-    end else if (advance && in_q.group_last && seen_q != SeenWidth'(Columns)) begin
-      seen_q <= seen_q + 1'b1;
-    end
-  end
-
-  // Window column i holds the step 30 - i back, so it exists once 30 - i
-  // steps have entered. Older columns hold another frame or reset values.
-  wcode_t [WindowSize-1:0] weight;
-
-  always_comb begin
-    for (int i = 0; i < Columns; i++) begin
-      weight[i] = (seen_q >= SeenWidth'(Columns - i)) ? in_q.side.wh[i] : '0;
-    end
-    weight[Columns] = in_q.side.wh[Columns];
-  end
-
-  // Stage control
-  logic   [Stages-1:0] stage_valid_q;
-  stage_t [Stages-1:0] stage_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else if (flush) begin
-      stage_valid_q <= '0;
+      slot_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[Stages-2:0], issue};
+      seen_q <= seen_d;
+      slot_q <= slot_d;
     end
   end
+
+  // Window column i is the step 30 - i back. It exists once 30 - i steps have
+  // entered, and older columns hold another frame or reset values. Slot k of
+  // the window holds column (k - slot) mod 30, where slot holds the oldest.
+  function automatic weights_t slot_order(weights_t wh, logic [SeenWidth-1:0] seen,
+                                          logic [SlotWidth-1:0] slot);
+    weights_t masked;
+    weights_t ordered;
+    logic [SlotWidth-1:0] column;
+    for (int i = 0; i < Columns; i++) begin
+      masked[i] = (seen >= SeenWidth'(Columns - i)) ? wh[i] : '0;
+    end
+    for (int k = 0; k < Columns; k++) begin
+      column = SlotWidth'(k) - slot + ((SlotWidth'(k) < slot) ? SlotWidth'(Columns) : '0);
+      ordered[k] = masked[column];
+    end
+    ordered[Columns] = wh[Columns];
+    return ordered;
+  endfunction
+
+  // Weights in slot order, taken once per step with its first group
+  weights_t weight_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && group_i.group == '0) begin
+      weight_q <= slot_order(group_i.side.wh, seen_d, slot_d);
+    end
+  end
+
+  // Stage control, valid bits kept by the output FIFO
+  logic   [Stages-1:0] stage_valid;
+  stage_t [Stages-1:0] stage_q;
 
   always_ff @(posedge clk_i) begin
     stage_q[0].group      <= in_q.group;
@@ -155,29 +176,32 @@ module tmk_hagg
     ) u_lane (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .shift_i      (advance),
+        .write_i      (advance),
+        .slot_i       (slot_q),
         .group_i      (in_q.group),
         .vsum_i       (in_q.vsum[l]),
-        .weight_i     (weight),
-        .stage_valid_i(stage_valid_q),
+        .weight_i     (weight_q),
+        .stage_valid_i(stage_valid),
         .sum_o        (lane_sum[l])
     );
   end
 
-  // Total weight Wt, from a lane whose only group holds Sv and moves once per step
+  // Total weight Wt, from a lane of one group that takes Sv once per step
   hsum_t weight_sum;
 
   tmk_hagg_lane #(
       .Cfg   (Cfg),
-      .Stages(Stages)
+      .Stages(Stages),
+      .Groups(1)
   ) u_weight_lane (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .shift_i      (advance && in_q.group_last),
-      .group_i      ('0),
+      .write_i      (step_end),
+      .slot_i       (slot_q),
+      .group_i      (1'b0),
       .vsum_i       (VSumWidth'(in_q.col_weight)),
-      .weight_i     (weight),
-      .stage_valid_i(stage_valid_q),
+      .weight_i     (weight_q),
+      .stage_valid_i(stage_valid),
       .sum_o        (weight_sum)
   );
 
@@ -195,53 +219,23 @@ module tmk_hagg
     result.frame_last   = stage_q[Stages-1].frame_last;
   end
 
-  // Output FIFO
-  tmk_hgroup_t [FifoDepth-1:0] fifo_q;
-  logic [PtrWidth-1:0] write_ptr_q;
-  logic [PtrWidth-1:0] read_ptr_q;
-  logic [CountWidth-1:0] fill_q;
-  logic fifo_write;
-  logic fifo_pop;
-
-  assign fifo_write = stage_valid_q[Stages-1] && !flush;
-  assign group_valid_o = fill_q != '0 && !flush;
-  assign group_o = fifo_q[read_ptr_q];
-  assign fifo_pop = group_valid_o && group_ready_i;
-
-  for (genvar e = 0; e < FifoDepth; e++) begin : gen_fifo_entry
-    always_ff @(posedge clk_i) begin
-      if (fifo_write && write_ptr_q == PtrWidth'(e)) begin
-        fifo_q[e] <= result;
-      end
-    end
-  end
-
-  function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
-    return (ptr == PtrWidth'(FifoDepth - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      credit_q    <= '0;
-    end else if (flush) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      credit_q    <= '0;
-    end else begin
-      if (fifo_write) begin
-        write_ptr_q <= next_ptr(write_ptr_q);
-      end
-      if (fifo_pop) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
-      fill_q   <= fill_q + CountWidth'(fifo_write) - CountWidth'(fifo_pop);
-      credit_q <= credit_q + CountWidth'(issue) - CountWidth'(fifo_pop);
-    end
-  end
+  // Output FIFO, issued into against its free entries
+  tmk_credit_fifo #(
+      .Latency(Stages),
+      .Depth  (FifoDepth),
+      .entry_t(tmk_hgroup_t)
+  ) u_output (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .issue_i      (issue),
+      .available_o  (credit_available),
+      .stage_valid_o(stage_valid),
+      .data_i       (result),
+      .valid_o      (group_valid_o),
+      .data_o       (group_o),
+      .ready_i      (group_ready_i)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -263,14 +257,21 @@ module tmk_hagg
     in_q.group_last == (in_q.group == group_max))
   else $error("tmk_hagg: group %0d out of order", in_q.group);
 
+  // The weights taken with the first group are those of the step in process
+  weights_t step_weight;
+  assign step_weight = slot_order(in_q.side.wh, seen_q, slot_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q |-> weight_q == step_weight)
+  else $error("tmk_hagg: weights out of step at slot %0d", slot_q);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_q |-> in_q.col_weight <= ColWeightWidth'(ColWeightBound));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q[Stages-1] |-> weight_sum <= HSumWidth'(TotalWeightBound))
+    stage_valid[Stages-1] |-> weight_sum <= HSumWidth'(TotalWeightBound))
   else $error("tmk_hagg: Wt = %0d beyond its bound", weight_sum);
 
-  // Handshakes
+  // Input handshake, the output one is checked in tmk_credit_fifo
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     group_valid_i && !group_ready_o && !flush |=> flush || group_valid_i);
 
@@ -279,24 +280,10 @@ module tmk_hagg
       group_i
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_valid_o && !group_ready_i |=> flush || group_valid_o);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_valid_o && !group_ready_i |=> flush || $stable(
-      group_o
-  ));
-
-  // FIFO, credits and the step count
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_write |-> fill_q < CountWidth'(FifoDepth) || fifo_pop);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= credit_q);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_pop |-> credit_q != '0 && fill_q != '0);
-
+  // Step count, window slot and groups
   assert property (@(posedge clk_i) disable iff (!rst_ni) seen_q <= SeenWidth'(Columns));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q < SlotWidth'(Columns));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_q |-> cfg_i.ndisp[LaneWidth-1:0] == '0 && group_count != '0 &&

@@ -1,49 +1,62 @@
-// Horizontal pass lane l: keeps the vertical sums of disparities 16g + l for
-// the last 30 steps and adds them with the current one under the horizontal
-// weights.
+// Horizontal pass lane: keeps the vertical sums of the last 30 steps for each
+// group it holds and adds them with the current one under the horizontal weights.
 //
-// Every group has its own shift register of 30 steps, which moves when that
-// group of a new step enters. Stage 1 holds pairs of weighted terms, and each
-// following stage halves the count, so the sum leaves after 5 stages.
+// The 30 past steps sit in a column-cyclic buffer. A step writes its sum in
+// place at slot_i, over the step 30 back, and nothing else moves. The weight
+// codes arrive already rotated to slot order, so weight_i[k] belongs to slot k
+// and weight_i[30] to the current sum. Stage 1 holds pairs of weighted terms,
+// and each following stage halves the count, so the sum leaves after 5 stages.
 module tmk_hagg_lane
   import tmk_pkg::*;
 #(
-    parameter tmk_cfg_t    Cfg    = TmkDefaultCfg,
-    parameter int unsigned Stages = 5
+    parameter  tmk_cfg_t    Cfg        = TmkDefaultCfg,
+    parameter  int unsigned Stages     = 5,
+    parameter  int unsigned Groups     = Cfg.MaxDisp / Cfg.Lanes,
+    localparam int unsigned Columns    = WindowSize - 1,
+    localparam int unsigned SlotWidth  = $clog2(Columns),
+    localparam int unsigned GroupIndex = (Groups > 1) ? $clog2(Groups) : 1
 ) (
     input  logic                    clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions read the reset in disable iff, which is not a synchronous use
     input  logic                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    shift_i,
-    input  logic   [GroupWidth-1:0] group_i,
+    input  logic                    write_i,
+    input  logic   [ SlotWidth-1:0] slot_i,
+    input  logic   [GroupIndex-1:0] group_i,
     input  vsum_t                   vsum_i,
     input  wcode_t [WindowSize-1:0] weight_i,
     input  logic   [    Stages-1:0] stage_valid_i,
     output hsum_t                   sum_o
 );
 
-  localparam int unsigned Groups = Cfg.MaxDisp / Cfg.Lanes;
-  localparam int unsigned Columns = WindowSize - 1;
   localparam int unsigned TermWidth = VSumWidth + 6;
   localparam int unsigned Terms = 32;
   localparam int unsigned TermBound = VSumBound * 64;
 
-  if (Groups != 2 ** GroupWidth || Cfg.Window != WindowSize || Terms < WindowSize ||
+  if (Groups < 1 || Groups > 2 ** GroupWidth || Cfg.Window != WindowSize || Terms < WindowSize ||
       Stages != 5 || TermWidth + 5 != HSumWidth) begin : gen_config_check
     $error("tmk_hagg_lane: configuration does not match the package widths");
   end
 
-  // Vertical sums of the last 30 steps, index Columns-1 the newest
+  // Column-cyclic window, one row of slots per group
   vsum_t [Groups-1:0][Columns-1:0] window_q;
+  vsum_t [Columns-1:0] column;
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group
-    always_ff @(posedge clk_i) begin
-      if (shift_i && group_i == GroupWidth'(g)) begin
-        window_q[g] <= {vsum_i, window_q[g][Columns-1:1]};
+    for (genvar k = 0; k < Columns; k++) begin : gen_slot
+      always_ff @(posedge clk_i) begin
+        if (write_i && group_i == GroupIndex'(g) && slot_i == SlotWidth'(k)) begin
+          window_q[g][k] <= vsum_i;
+        end
       end
     end
+  end
+
+  if (Groups > 1) begin : gen_group_read
+    assign column = window_q[group_i];
+  end else begin : gen_single_read
+    assign column = window_q[0];
   end
 
   // Stage 1: weighted terms, added in pairs
@@ -57,8 +70,8 @@ module tmk_hagg_lane
 
   always_comb begin
     term = '0;
-    for (int i = 0; i < Columns; i++) begin
-      term[i] = weigh(window_q[group_i][i], weight_i[i]);
+    for (int k = 0; k < Columns; k++) begin
+      term[k] = weigh(column[k], weight_i[k]);
     end
     term[Columns] = weigh(vsum_i, weight_i[Columns]);
     for (int k = 0; k < Terms / 2; k++) begin
@@ -94,7 +107,9 @@ module tmk_hagg_lane
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    shift_i |-> vsum_i <= VSumWidth'(VSumBound));
+    write_i |-> vsum_i <= VSumWidth'(VSumBound));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> slot_i < SlotWidth'(Columns));
 
   for (genvar k = 0; k < Terms / 2; k++) begin : gen_pair_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,8 +33,6 @@ module tmk_vagg
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned Stages = 4;
   localparam int unsigned FifoDepth = Stages + 2;
-  localparam int unsigned PtrWidth = $clog2(FifoDepth);
-  localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned GroupCountWidth = DispWidth + 1 - LaneWidth;
   localparam int unsigned WeightWidth = 7;
   localparam int unsigned WeightQuads = 8;
@@ -68,13 +66,13 @@ module tmk_vagg
   logic phantom_q;
   tmk_hside_t side_q;
   logic [GroupWidth-1:0] group_q;
-  logic [CountWidth-1:0] credit_q;
+  logic credit_available;
   logic last_group;
   logic issue;
   logic accept;
 
   assign last_group = group_q == group_max;
-  assign issue = pkt_valid_q && !flush && credit_q < CountWidth'(FifoDepth);
+  assign issue = pkt_valid_q && !flush && credit_available;
   assign pkt_ready_o = flush || !pkt_valid_q || (issue && last_group);
   assign accept = pkt_valid_i && pkt_ready_o && !flush;
 
@@ -115,20 +113,10 @@ module tmk_vagg
   assign column_write = accept && !pkt_i.phantom;
   assign row_start = pkt_i.xc == '0;
 
-  // Stage control
-  logic [Stages-1:0] stage_valid_q;
+  // Stage control, valid bits kept by the output FIFO
+  logic [Stages-1:0] stage_valid;
   stage_t [Stages-1:0] stage_q;
   wcode_t [WindowSize-1:0] weight_stage_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else if (flush) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[Stages-2:0], issue};
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     stage_q[0].group      <= group_q;
@@ -163,7 +151,7 @@ module tmk_vagg
         .census_count_i(cfg_i.census_count),
         .code_left_i   (code_left_q),
         .weight_i      (weight_stage_q),
-        .stage_valid_i (stage_valid_q),
+        .stage_valid_i (stage_valid),
         .sum_o         (lane_sum[b])
     );
   end
@@ -212,53 +200,23 @@ module tmk_vagg
     result.side       = stage_q[Stages-1].side;
   end
 
-  // Output FIFO
-  tmk_vgroup_t [FifoDepth-1:0] fifo_q;
-  logic [PtrWidth-1:0] write_ptr_q;
-  logic [PtrWidth-1:0] read_ptr_q;
-  logic [CountWidth-1:0] fill_q;
-  logic fifo_write;
-  logic fifo_pop;
-
-  assign fifo_write = stage_valid_q[Stages-1] && !flush;
-  assign group_valid_o = fill_q != '0 && !flush;
-  assign group_o = fifo_q[read_ptr_q];
-  assign fifo_pop = group_valid_o && group_ready_i;
-
-  for (genvar e = 0; e < FifoDepth; e++) begin : gen_fifo_entry
-    always_ff @(posedge clk_i) begin
-      if (fifo_write && write_ptr_q == PtrWidth'(e)) begin
-        fifo_q[e] <= result;
-      end
-    end
-  end
-
-  function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
-    return (ptr == PtrWidth'(FifoDepth - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      credit_q    <= '0;
-    end else if (flush) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      credit_q    <= '0;
-    end else begin
-      if (fifo_write) begin
-        write_ptr_q <= next_ptr(write_ptr_q);
-      end
-      if (fifo_pop) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
-      fill_q   <= fill_q + CountWidth'(fifo_write) - CountWidth'(fifo_pop);
-      credit_q <= credit_q + CountWidth'(issue) - CountWidth'(fifo_pop);
-    end
-  end
+  // Output FIFO, issued into against its free entries
+  tmk_credit_fifo #(
+      .Latency(Stages),
+      .Depth  (FifoDepth),
+      .entry_t(tmk_vgroup_t)
+  ) u_output (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .issue_i      (issue),
+      .available_o  (credit_available),
+      .stage_valid_o(stage_valid),
+      .data_i       (result),
+      .valid_o      (group_valid_o),
+      .data_o       (group_o),
+      .ready_i      (group_ready_i)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -289,10 +247,10 @@ module tmk_vagg
   else $error("tmk_vagg: column step out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q[Stages-1] |-> col_weight_q <= ColWeightWidth'(ColWeightBound))
+    stage_valid[Stages-1] |-> col_weight_q <= ColWeightWidth'(ColWeightBound))
   else $error("tmk_vagg: Sv = %0d beyond its bound", col_weight_q);
 
-  // Handshakes
+  // Input handshake, the output one is checked in tmk_credit_fifo
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pkt_valid_i && !pkt_ready_o && !flush |=> flush || pkt_valid_i);
 
@@ -301,23 +259,7 @@ module tmk_vagg
       pkt_i
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_valid_o && !group_ready_i |=> flush || group_valid_o);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    group_valid_o && !group_ready_i |=> flush || $stable(
-      group_o
-  ));
-
-  // FIFO and credits
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_write |-> fill_q < CountWidth'(FifoDepth) || fifo_pop);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= credit_q);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_pop |-> credit_q != '0 && fill_q != '0);
-
+  // Groups
   assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_valid_q |-> group_q <= group_max);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

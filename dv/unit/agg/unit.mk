@@ -4,6 +4,8 @@ UNIT_TESTS += unit-agg
 AGG_BUILD := build/unit/agg
 AGG_SOURCES := \
 	rtl/tmk_pkg.sv \
+	rtl/tmk_fifo.sv \
+	rtl/tmk_credit_fifo.sv \
 	rtl/tmk_vagg_lane.sv \
 	rtl/tmk_vagg.sv \
 	rtl/tmk_hagg_lane.sv \
