@@ -193,6 +193,24 @@ groups of output ``(out_x, out_y)``. Window column ``i`` is the step
 ``30 - i`` steps back, which is column ``out_x - 15 + i`` of the same row
 wherever its weight is nonzero.
 
+Both passes are fixed-latency pipelines, four stages in ``tmk_vagg`` and five
+in ``tmk_hagg``, that end in an output FIFO two entries deeper than the
+pipeline (``tmk_credit_fifo``). A group is issued into the pipeline only while
+a FIFO entry is free for it, so a stall on the output never has to stop the
+lanes.
+
+Each lane of ``tmk_hagg`` keeps the 30 past steps of every group in a
+column-cyclic buffer. Counting steps from frame start, step ``s`` writes its
+sums into slot ``s mod 30``, over the step 30 back, and nothing else in the
+buffer moves. Slot ``k`` then holds window column ``(k - s) mod 30``, so the
+weight codes move instead of the data. The 30 codes of a step are rotated into
+slot order once, when its first group enters, and the 93 bits are shared by
+the 16 lanes and the total-weight lane. The current step's sums are added
+directly under code 30. For example at step 32 the sums go into slot 2, and
+slot 3 holds the step 29 back, so slot 3 meets weight code 1. The total weight
+``Wt`` comes from a lane of one group that takes the column weight ``Sv`` once
+per step.
+
 Results
 -------
 

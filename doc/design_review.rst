@@ -216,11 +216,16 @@ Both were fixed at the cause, and each directed case fails on the old RTL.
 Review of the RTL
 =================
 
-A pass over the RTL looked for logic written more than once. The flop FIFO had
-been written six times, and the burst-length rule and the unit testbench build
-twice or more. Each was replaced by one shared piece. Every unit kept its FIFO
-depths and the cycle on which its ready and valid change, so results stay
-bit-exact at the same throughput.
+A reading of the landed RTL looked for power, size and logic written more than
+once. The horizontal window moved every stored sum on every group, and the flop
+FIFO, the output credits of the two aggregation units, the burst-length rule
+and the unit testbench build were each written more than once. Each finding
+below was fixed without changing a result: every unit kept its FIFO depths and
+the cycle on which its ready and valid change, so the tests that run through
+the changed units stay bit-exact at the same throughput. The top-level tests
+named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
+``path_left_edge_d128``, ``path_random_d96``, ``path_back_to_back_reconfig``,
+``full_reset_configuration`` and ``path_throughput_identity``.
 
 .. list-table::
    :header-rows: 1
@@ -231,6 +236,42 @@ bit-exact at the same throughput.
      - Severity
      - Fix
      - Covered by
+   * - C1
+     - ``tmk_hagg_lane`` kept the 30 past vertical sums of each group in a
+       shift register. Every accepted group moved 30 sums of 16 bits in each
+       of the 16 lanes, about 7,700 flops loaded with new data every cycle at
+       128 levels, and the total-weight lane did the same once per step. That
+       is the clock and data power that a column-based cyclic buffer avoids.
+     - medium
+     - The window is column-cyclic. A step writes its sums in place at a slot
+       pointer and nothing else moves, so a lane loads 16 flops per group. The
+       weight codes are rotated into slot order instead, once per step, and
+       the 93 bits are shared by all lanes in ``tmk_hagg``. The lane keeps its
+       4,578 flops and goes from 24,839 to 24,918 cells and from 3,766 to
+       3,792 um2 (``make synth UNIT=tmk_hagg_lane``). Power was not measured.
+     - ``unit-agg`` (frames wider than the window at 16 to 128 levels, with
+       stalls and an abort) and the top-level tests above, with
+       ``path_throughput_identity`` still at 7.97 cycles per pixel
+       (``make test-top HARNESS_ONLY=path_throughput_identity``); an
+       assertion that the rotated codes belong to the step in process.
+   * - C2
+     - The total-weight lane of ``tmk_hagg`` was a full lane with storage for
+       eight groups, of which it only ever used group 0.
+     - low
+     - The lane takes the number of groups as a parameter, and the
+       total-weight lane holds one.
+     - ``unit-agg``, which checks ``Wt`` of every output, and the top-level
+       tests above.
+   * - C3
+     - ``tmk_vagg`` and ``tmk_hagg`` each wrote out their own output FIFO, the
+       valid bits of their pipeline and a credit counter that issues against
+       free FIFO entries, the same logic twice.
+     - low
+     - Both use ``tmk_credit_fifo``, which keeps the pipeline valid bits, the
+       credits and a ``tmk_fifo``, with the assertions in one place.
+     - ``unit-agg`` and the top-level tests above; assertions that every
+       credit belongs to exactly one entry in a stage or in the FIFO and that
+       no group issues without a free entry.
    * - F1
      - The same flop FIFO stood in five modules (``tmk_lbuf_fifo``,
        ``tmk_mesh_fifo``, ``tmk_post_fifo``, ``tmk_sel_fifo`` and
