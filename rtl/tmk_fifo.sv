@@ -88,8 +88,11 @@ module tmk_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> valid_o)
   else $error("tmk_fifo: pop from an empty FIFO");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
-  else $error("tmk_fifo: count beyond depth");
+  // The count can pass the depth only where its width holds a larger value
+  if (2 ** CountWidth - 1 > Depth) begin : gen_count_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
+    else $error("tmk_fifo: count beyond depth");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && !pop_i && !flush_i |=> valid_o && $stable(
