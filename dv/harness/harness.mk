@@ -10,7 +10,8 @@ HARNESS_BUILD_JOBS ?= $(or $(BUILD_JOBS),4)
 HARNESS_ONLY  ?=
 VERILATOR     ?= verilator
 
-HARNESS_RTL_FILES := $(shell sed -e 's://.*::' rtl/tmk.f) dv/harness/tmk_tb.sv
+HARNESS_SV    := dv/harness/tmk_tb.sv dv/harness/tmk_tb_cover.sv
+HARNESS_RTL_FILES := $(shell sed -e 's://.*::' rtl/tmk.f) $(HARNESS_SV)
 HARNESS_CPP   := $(wildcard dv/harness/tb_*.cpp)
 HARNESS_HDR   := $(wildcard dv/harness/tb_*.h)
 # The model library, without the model's own tools and tests
@@ -35,7 +36,7 @@ harness: $(HARNESS_BIN)
 $(HARNESS_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/harness/harness.mk
 	@mkdir -p $(HARNESS_DIR)
 	$(VERILATOR) $(HARNESS_VFLAGS) --Mdir $(HARNESS_DIR)/obj -o $(CURDIR)/$(HARNESS_BIN) \
-		$(HARNESS_RTL) dv/harness/tmk_tb.sv \
+		$(HARNESS_RTL) $(HARNESS_SV) \
 		$(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP))
 
 # Runs dv/tests/list. Known issues are reported and do not fail the target,

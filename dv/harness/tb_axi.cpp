@@ -194,27 +194,23 @@ bool AxiMemory::quiet() const {
          !drive_.b_valid;
 }
 
+void AxiMemory::check_address_stable(const char* channel, const AddressBeat& p, const AddressBeat& s, uint64_t cycle) {
+  if (!p.valid || p.ready) {
+    return;
+  }
+  if (!s.valid) {
+    failures_.fail(cycle, format("%s: %sVALID dropped before %sREADY", channel, channel, channel));
+  } else if (s.id != p.id || s.addr != p.addr || s.len != p.len || s.size != p.size || s.burst != p.burst ||
+             s.cache != p.cache || s.prot != p.prot || s.lock != p.lock || s.qos != p.qos || s.region != p.region) {
+    failures_.fail(cycle, format("%s: payload changed before %sREADY (id %u addr 0x%08x -> id %u addr 0x%08x)", channel,
+                                 channel, p.id, p.addr, s.id, s.addr));
+  }
+}
+
 void AxiMemory::check_stable(const AxiSample& s, uint64_t cycle) {
   const AxiSample& p = previous_;
-  if (p.ar_valid && !p.ar_ready) {
-    if (!s.ar_valid) {
-      failures_.fail(cycle, "AR: ARVALID dropped before ARREADY");
-    } else if (s.ar_id != p.ar_id || s.ar_addr != p.ar_addr || s.ar_len != p.ar_len || s.ar_size != p.ar_size ||
-               s.ar_burst != p.ar_burst || s.ar_cache != p.ar_cache || s.ar_prot != p.ar_prot ||
-               s.ar_lock != p.ar_lock || s.ar_qos != p.ar_qos || s.ar_region != p.ar_region) {
-      failures_.fail(cycle, format("AR: payload changed before ARREADY (id %u addr 0x%08x -> id %u addr 0x%08x)", p.ar_id,
-                                   p.ar_addr, s.ar_id, s.ar_addr));
-    }
-  }
-  if (p.aw_valid && !p.aw_ready) {
-    if (!s.aw_valid) {
-      failures_.fail(cycle, "AW: AWVALID dropped before AWREADY");
-    } else if (s.aw_id != p.aw_id || s.aw_addr != p.aw_addr || s.aw_len != p.aw_len || s.aw_size != p.aw_size ||
-               s.aw_burst != p.aw_burst || s.aw_cache != p.aw_cache || s.aw_prot != p.aw_prot ||
-               s.aw_lock != p.aw_lock || s.aw_qos != p.aw_qos || s.aw_region != p.aw_region) {
-      failures_.fail(cycle, format("AW: payload changed before AWREADY (addr 0x%08x -> 0x%08x)", p.aw_addr, s.aw_addr));
-    }
-  }
+  check_address_stable("AR", p.ar, s.ar, cycle);
+  check_address_stable("AW", p.aw, s.aw, cycle);
   if (p.w_valid && !p.w_ready) {
     if (!s.w_valid) {
       failures_.fail(cycle, "W: WVALID dropped before WREADY");
@@ -226,12 +222,13 @@ void AxiMemory::check_stable(const AxiSample& s, uint64_t cycle) {
 
 void AxiMemory::check_address(const AxiSample& s, bool write, uint64_t cycle) {
   const char* channel = write ? "AW" : "AR";
-  uint32_t address = write ? s.aw_addr : s.ar_addr;
-  uint32_t len = write ? s.aw_len : s.ar_len;
-  uint32_t size = write ? s.aw_size : s.ar_size;
-  uint32_t burst = write ? s.aw_burst : s.ar_burst;
-  uint32_t cache = write ? s.aw_cache : s.ar_cache;
-  uint32_t others = write ? (s.aw_lock | s.aw_prot | s.aw_qos | s.aw_region) : (s.ar_lock | s.ar_prot | s.ar_qos | s.ar_region);
+  const AddressBeat& beat = write ? s.aw : s.ar;
+  uint32_t address = beat.addr;
+  uint32_t len = beat.len;
+  uint32_t size = beat.size;
+  uint32_t burst = beat.burst;
+  uint32_t cache = beat.cache;
+  uint32_t others = beat.lock | beat.prot | beat.qos | beat.region;
   uint32_t bytes = (len + 1) * kBeatBytes;
   if (burst != 1) {
     failures_.fail(cycle, format("%s: burst type %u, not INCR (addr 0x%08x)", channel, burst, address));
@@ -285,42 +282,42 @@ int AxiMemory::check_read_window(uint32_t address, uint32_t bytes, uint64_t cycl
 
 void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
   check_address(s, true, cycle);
-  if (s.aw_id != 0) {
-    failures_.fail(cycle, format("AW: ID %u, writes use ID 0 only", s.aw_id));
+  if (s.aw.id != 0) {
+    failures_.fail(cycle, format("AW: ID %u, writes use ID 0 only", s.aw.id));
   }
   WriteBurst burst;
-  burst.address = s.aw_addr;
-  burst.beats = s.aw_len + 1;
-  burst.response = match_error(true, s.aw_addr, burst.beats * kBeatBytes);
+  burst.address = s.aw.addr;
+  burst.beats = s.aw.len + 1;
+  burst.response = match_error(true, s.aw.addr, burst.beats * kBeatBytes);
   cover_.error_responses += burst.response != 0;
   ++total_writes_;
 
   if (!current_) {
-    failures_.fail(cycle, format("AW: write 0x%08x with no frame running", s.aw_addr));
+    failures_.fail(cycle, format("AW: write 0x%08x with no frame running", s.aw.addr));
   } else {
     FrameTraffic& frame = *current_;
     ++frame.write_bursts;
     uint32_t bytes = burst.beats * kBeatBytes;
     uint32_t row = 0;
     uint32_t column = 0;
-    if (frame.layout.disparity.contains(s.aw_addr, bytes, row, column)) {
+    if (frame.layout.disparity.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.disparity.row_bytes + column;
       if (position < disparity_reached_) {
-        failures_.fail(cycle, format("AW: disparity write 0x%08x (row %u byte %u) is behind the raster position", s.aw_addr,
+        failures_.fail(cycle, format("AW: disparity write 0x%08x (row %u byte %u) is behind the raster position", s.aw.addr,
                                      row, column));
       }
       disparity_reached_ = position + bytes;
-      cover_.page_splits += (s.aw_addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.disparity.row_bytes;
-    } else if (frame.layout.confidence.contains(s.aw_addr, bytes, row, column)) {
+      cover_.page_splits += (s.aw.addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.disparity.row_bytes;
+    } else if (frame.layout.confidence.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.confidence.row_bytes + column;
       if (position < confidence_reached_) {
         failures_.fail(cycle, format("AW: confidence write 0x%08x (row %u byte %u) is behind the raster position",
-                                     s.aw_addr, row, column));
+                                     s.aw.addr, row, column));
       }
       confidence_reached_ = position + bytes;
-      cover_.page_splits += (s.aw_addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.confidence.row_bytes;
+      cover_.page_splits += (s.aw.addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.confidence.row_bytes;
     } else {
-      failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw_addr, s.aw_len));
+      failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw.addr, s.aw.len));
     }
   }
   write_address_.push_back(burst);
@@ -415,10 +412,11 @@ void AxiMemory::retire_writes(uint64_t cycle) {
   }
 }
 
+// Ideal memory serves the oldest ready burst to its end. The random and fixed
+// modes pick a ready burst afresh for every beat, so bursts of different IDs
+// interleave and complete out of order.
 void AxiMemory::choose_read_beat(uint64_t cycle) {
-  if (!timing_.interleave && read_active_ >= 0 && reads_.count(static_cast<uint32_t>(read_active_))) {
-    return;
-  }
+  bool shuffle = timing_.mode != MemoryTiming::Mode::kIdeal;
   read_active_ = -1;
   std::vector<uint32_t> candidates;
   uint64_t oldest = UINT64_MAX;
@@ -430,15 +428,10 @@ void AxiMemory::choose_read_beat(uint64_t cycle) {
     candidates.push_back(entry.first);
     if (burst.order < oldest) {
       oldest = burst.order;
-      if (timing_.mode != MemoryTiming::Mode::kRandom) {
-        read_active_ = static_cast<int>(entry.first);
-      }
+      read_active_ = static_cast<int>(entry.first);
     }
   }
-  if (candidates.empty()) {
-    return;
-  }
-  if (timing_.mode == MemoryTiming::Mode::kRandom) {
+  if (shuffle && !candidates.empty()) {
     read_active_ = static_cast<int>(candidates[random_.range(0, static_cast<int64_t>(candidates.size()) - 1)]);
   }
 }
@@ -446,7 +439,7 @@ void AxiMemory::choose_read_beat(uint64_t cycle) {
 void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   // The block in reset must keep every valid and ready low
   if (!s.reset_n) {
-    if (s.ar_valid || s.aw_valid || s.w_valid || s.r_ready || s.b_ready) {
+    if (s.ar.valid || s.aw.valid || s.w_valid || s.r_ready || s.b_ready) {
       failures_.fail(cycle, "reset: a valid or ready output of the block is high while rst_ni is low");
     }
     previous_valid_ = false;
@@ -471,29 +464,29 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
 
   // Handshakes of this edge
   bool active = false;
-  cover_.ar_stalls += s.reset_n && s.ar_valid && !s.ar_ready;
-  cover_.aw_stalls += s.reset_n && s.aw_valid && !s.aw_ready;
+  cover_.ar_stalls += s.reset_n && s.ar.valid && !s.ar.ready;
+  cover_.aw_stalls += s.reset_n && s.aw.valid && !s.aw.ready;
   cover_.w_stalls += s.reset_n && s.w_valid && !s.w_ready;
-  if (s.reset_n && s.ar_valid && s.ar_ready) {
+  if (s.reset_n && s.ar.valid && s.ar.ready) {
     active = true;
     check_address(s, false, cycle);
-    uint32_t bytes = (s.ar_len + 1) * kBeatBytes;
-    int target = check_read_window(s.ar_addr, bytes, cycle);
-    if (s.ar_id >= 16) {
-      failures_.fail(cycle, format("AR: ID %u out of range", s.ar_id));
+    uint32_t bytes = (s.ar.len + 1) * kBeatBytes;
+    int target = check_read_window(s.ar.addr, bytes, cycle);
+    if (s.ar.id >= 16) {
+      failures_.fail(cycle, format("AR: ID %u out of range", s.ar.id));
     }
-    if (reads_.count(s.ar_id)) {
-      failures_.fail(cycle, format("AR: ID %u issued while its burst at 0x%08x is outstanding", s.ar_id,
-                                   reads_[s.ar_id].address));
+    if (reads_.count(s.ar.id)) {
+      failures_.fail(cycle, format("AR: ID %u issued while its burst at 0x%08x is outstanding", s.ar.id,
+                                   reads_[s.ar.id].address));
     } else {
       ReadBurst burst;
-      burst.id = s.ar_id;
-      burst.address = s.ar_addr;
-      burst.beats = s.ar_len + 1;
+      burst.id = s.ar.id;
+      burst.address = s.ar.addr;
+      burst.beats = s.ar.len + 1;
       burst.ready_cycle = cycle + latency();
       burst.order = read_order_++;
-      burst.response = match_error(false, s.ar_addr, bytes);
-      reads_[s.ar_id] = burst;
+      burst.response = match_error(false, s.ar.addr, bytes);
+      reads_[s.ar.id] = burst;
       cover_.most_reads = std::max<uint64_t>(cover_.most_reads, reads_.size());
       cover_.error_responses += burst.response != 0;
     }
@@ -504,7 +497,7 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       current_->right_lines += target == 1;
     }
   }
-  if (s.reset_n && s.aw_valid && s.aw_ready) {
+  if (s.reset_n && s.aw.valid && s.aw.ready) {
     active = true;
     accept_aw(s, cycle);
   }

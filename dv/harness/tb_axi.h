@@ -88,24 +88,26 @@ struct MemoryTiming {
   uint32_t latency_max = 160;
   double ready_drop = 0.3;
   double valid_gap = 0.2;
-  bool interleave = true;
   // AWREADY only once WVALID of the burst has been seen
   bool aw_after_w = false;
+};
+
+// One address channel (AW or AR) in one cycle
+struct AddressBeat {
+  bool valid = false, ready = false;
+  uint32_t id = 0, addr = 0, len = 0, size = 0, burst = 0, lock = 0;
+  uint32_t cache = 0, prot = 0, qos = 0, region = 0;
 };
 
 // Signals of the AXI port in one cycle, sampled before the rising edge
 struct AxiSample {
   bool reset_n = false;
-  bool aw_valid = false, aw_ready = false;
-  uint32_t aw_id = 0, aw_addr = 0, aw_len = 0, aw_size = 0, aw_burst = 0, aw_lock = 0;
-  uint32_t aw_cache = 0, aw_prot = 0, aw_qos = 0, aw_region = 0;
+  AddressBeat aw;
   bool w_valid = false, w_ready = false, w_last = false;
   uint32_t w_data[4] = {0, 0, 0, 0};
   uint32_t w_strb = 0;
   bool b_valid = false, b_ready = false;
-  bool ar_valid = false, ar_ready = false;
-  uint32_t ar_id = 0, ar_addr = 0, ar_len = 0, ar_size = 0, ar_burst = 0, ar_lock = 0;
-  uint32_t ar_cache = 0, ar_prot = 0, ar_qos = 0, ar_region = 0;
+  AddressBeat ar;
   bool r_valid = false, r_ready = false;
 };
 
@@ -206,6 +208,7 @@ class AxiMemory {
   void retire_writes(uint64_t cycle);
   void store_beat(const WriteBurst& burst, uint32_t index, const WriteBeat& beat);
   void check_stable(const AxiSample& s, uint64_t cycle);
+  void check_address_stable(const char* channel, const AddressBeat& previous, const AddressBeat& now, uint64_t cycle);
   bool write_data_ahead(const AxiSample& s) const;
   void choose_read_beat(uint64_t cycle);
 

@@ -5,6 +5,8 @@
 #include <cstdio>
 
 #include "Vtmk_tb.h"
+#include "Vtmk_tb__Dpi.h"
+#include "svdpi.h"
 #include "verilated.h"
 
 namespace tb {
@@ -64,18 +66,18 @@ void Env::tick() {
   // Sample before the rising edge
   AxiSample s;
   s.reset_n = reset_n_;
-  s.aw_valid = top_->aw_valid_o;
-  s.aw_ready = d.aw_ready;
-  s.aw_id = top_->aw_id_o;
-  s.aw_addr = top_->aw_addr_o;
-  s.aw_len = top_->aw_len_o;
-  s.aw_size = top_->aw_size_o;
-  s.aw_burst = top_->aw_burst_o;
-  s.aw_lock = top_->aw_lock_o;
-  s.aw_cache = top_->aw_cache_o;
-  s.aw_prot = top_->aw_prot_o;
-  s.aw_qos = top_->aw_qos_o;
-  s.aw_region = top_->aw_region_o;
+  s.aw.valid = top_->aw_valid_o;
+  s.aw.ready = d.aw_ready;
+  s.aw.id = top_->aw_id_o;
+  s.aw.addr = top_->aw_addr_o;
+  s.aw.len = top_->aw_len_o;
+  s.aw.size = top_->aw_size_o;
+  s.aw.burst = top_->aw_burst_o;
+  s.aw.lock = top_->aw_lock_o;
+  s.aw.cache = top_->aw_cache_o;
+  s.aw.prot = top_->aw_prot_o;
+  s.aw.qos = top_->aw_qos_o;
+  s.aw.region = top_->aw_region_o;
   s.w_valid = top_->w_valid_o;
   s.w_ready = d.w_ready;
   s.w_last = top_->w_last_o;
@@ -85,18 +87,18 @@ void Env::tick() {
   s.w_strb = top_->w_strb_o;
   s.b_valid = d.b_valid;
   s.b_ready = top_->b_ready_o;
-  s.ar_valid = top_->ar_valid_o;
-  s.ar_ready = d.ar_ready;
-  s.ar_id = top_->ar_id_o;
-  s.ar_addr = top_->ar_addr_o;
-  s.ar_len = top_->ar_len_o;
-  s.ar_size = top_->ar_size_o;
-  s.ar_burst = top_->ar_burst_o;
-  s.ar_lock = top_->ar_lock_o;
-  s.ar_cache = top_->ar_cache_o;
-  s.ar_prot = top_->ar_prot_o;
-  s.ar_qos = top_->ar_qos_o;
-  s.ar_region = top_->ar_region_o;
+  s.ar.valid = top_->ar_valid_o;
+  s.ar.ready = d.ar_ready;
+  s.ar.id = top_->ar_id_o;
+  s.ar.addr = top_->ar_addr_o;
+  s.ar.len = top_->ar_len_o;
+  s.ar.size = top_->ar_size_o;
+  s.ar.burst = top_->ar_burst_o;
+  s.ar.lock = top_->ar_lock_o;
+  s.ar.cache = top_->ar_cache_o;
+  s.ar.prot = top_->ar_prot_o;
+  s.ar.qos = top_->ar_qos_o;
+  s.ar.region = top_->ar_region_o;
   s.r_valid = d.r_valid;
   s.r_ready = top_->r_ready_o;
   apb_ready_ = top_->pready_o;
@@ -159,44 +161,17 @@ void Env::reset(uint32_t cycles, bool with_port) {
   release_reset();
 }
 
-uint32_t Env::read(uint32_t offset, bool* slverr) {
-  top_->paddr_i = offset;
-  top_->pwrite_i = 0;
-  top_->pwdata_i = 0;
-  top_->pstrb_i = 0;
-  top_->psel_i = 1;
-  top_->penable_i = 0;
-  tick();
-  top_->penable_i = 1;
-  uint32_t waits = 0;
-  for (;;) {
-    tick();
-    if (apb_ready_) {
-      break;
-    }
-    if (++waits > kApbGiveUp) {
-      top_->psel_i = 0;
-      top_->penable_i = 0;
-      failures.fail(cycle_, format("APB: read of 0x%03x got no PREADY in %u cycles", offset, kApbGiveUp));
-      return 0;
-    }
-  }
-  top_->psel_i = 0;
-  top_->penable_i = 0;
-  if (waits > kApbWaitLimit) {
-    failures.fail(cycle_, format("APB: read of 0x%03x took %u wait states", offset, waits));
-  }
-  if (slverr) {
-    *slverr = apb_error_;
-  } else if (apb_error_) {
-    failures.fail(cycle_, format("APB: read of 0x%03x answered PSLVERR", offset));
-  }
-  return apb_data_;
-}
+uint32_t Env::read(uint32_t offset, bool* slverr) { return access(false, offset, 0, 0, slverr); }
 
 void Env::write(uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr) {
+  access(true, offset, value, strobes, slverr);
+}
+
+// One APB transfer: setup, access until PREADY, then idle
+uint32_t Env::access(bool write, uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr) {
+  const char* kind = write ? "write" : "read";
   top_->paddr_i = offset;
-  top_->pwrite_i = 1;
+  top_->pwrite_i = write;
   top_->pwdata_i = value;
   top_->pstrb_i = strobes;
   top_->psel_i = 1;
@@ -212,21 +187,33 @@ void Env::write(uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr)
     if (++waits > kApbGiveUp) {
       top_->psel_i = 0;
       top_->penable_i = 0;
-      failures.fail(cycle_, format("APB: write of 0x%03x got no PREADY in %u cycles", offset, kApbGiveUp));
-      return;
+      failures.fail(cycle_, format("APB: %s of 0x%03x got no PREADY in %u cycles", kind, offset, kApbGiveUp));
+      return 0;
     }
   }
   top_->psel_i = 0;
   top_->penable_i = 0;
   top_->pwrite_i = 0;
   if (waits > kApbWaitLimit) {
-    failures.fail(cycle_, format("APB: write of 0x%03x took %u wait states", offset, waits));
+    failures.fail(cycle_, format("APB: %s of 0x%03x took %u wait states", kind, offset, waits));
   }
   if (slverr) {
     *slverr = apb_error_;
   } else if (apb_error_) {
-    failures.fail(cycle_, format("APB: write of 0x%03x answered PSLVERR", offset));
+    failures.fail(cycle_, format("APB: %s of 0x%03x answered PSLVERR", kind, offset));
   }
+  return apb_data_;
+}
+
+void Env::cover_frame(const FrameFacts& facts) {
+  svScope scope = svGetScopeFromName("tb.tmk_tb.u_cover");
+  if (!scope) {
+    failures.fail(cycle_, "cover: scope tb.tmk_tb.u_cover of the cover module not found");
+    return;
+  }
+  svSetScope(scope);
+  tmk_cover_frame(facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
+                  facts.gray_uniform, facts.outside, facts.outside_invalid);
 }
 
 void Env::hang(const std::string& what) {

@@ -42,6 +42,19 @@ struct Record {
   uint32_t invalid = 0;
 };
 
+// Facts of a frame that passed its checks, for the functional cover points
+struct FrameFacts {
+  int levels = 0;
+  bool lr = false;
+  bool median = false;
+  bool refine_at_zero = false;
+  bool refine_at_top = false;
+  bool left_edge_win = false;
+  bool gray_uniform = false;
+  bool outside = false;
+  bool outside_invalid = false;
+};
+
 class Env {
  public:
   Env(int argc, char** argv, uint64_t seed);
@@ -82,12 +95,15 @@ class Env {
   Record read_record(int index);
   uint64_t last_irq_rise() const { return irq_rise_cycle_; }
 
+  // Samples the frame cover points of tmk_tb_cover
+  void cover_frame(const FrameFacts& facts);
+
   // Stops a test that cannot continue; the state of the queues is printed
   void hang(const std::string& what);
   bool sva_failed() const;
 
  private:
-  void sample_and_clock();
+  uint32_t access(bool write, uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtmk_tb> top_;

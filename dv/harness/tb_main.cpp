@@ -29,7 +29,8 @@ void usage() {
       "  --width W --height H --ndisp D --scene KIND --left-mesh KIND --right-mesh KIND --shift ROWS\n"
       "  (mesh kinds of the model, and rowup: identity moved up by one source row)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
-      "  --randomize (size, range, scene, meshes, layout and every register setting drawn from the seed)\n"
+      "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
+      "  --ndisp given is kept)\n"
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n");
@@ -53,10 +54,12 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.scenario = value();
     } else if (a == "--width") {
       o.width = std::atoi(value().c_str());
+      o.width_given = true;
     } else if (a == "--height") {
       o.height = std::atoi(value().c_str());
     } else if (a == "--ndisp") {
       o.ndisp = std::atoi(value().c_str());
+      o.ndisp_given = true;
     } else if (a == "--scene") {
       o.scene = value();
     } else if (a == "--left-mesh") {

@@ -22,6 +22,8 @@ constexpr uint32_t kRegionSpan = 0x08000000;
 constexpr uint32_t kSlotAlign = 0x100000;
 constexpr uint32_t kIdValue = 0x544D4B01;
 constexpr uint32_t kStatusReset = 0x8;
+// Interleaved R beats the fixed memory mode must reach, per read burst
+constexpr uint64_t kFixedReadsPerInterleave = 16;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
@@ -74,6 +76,35 @@ tmk::MeshGrid row_up_mesh(int width, int height) {
   return mesh;
 }
 
+// Meshes of a random draw, by weight out of ten. A mesh far outside the
+// source leaves most of the frame invalid, so outside and extreme meshes
+// together take two draws in ten.
+struct MeshWeight {
+  tmk::MeshKind kind;
+  int weight;
+};
+
+const MeshWeight kMeshWeights[] = {{tmk::MeshKind::kIdentity, 3},
+                                   {tmk::MeshKind::kRadial, 3},
+                                   {tmk::MeshKind::kVertical, 2},
+                                   {tmk::MeshKind::kOutside, 1},
+                                   {tmk::MeshKind::kExtreme, 1}};
+
+tmk::MeshKind draw_mesh(tmk::Random& draw) {
+  int total = 0;
+  for (const MeshWeight& entry : kMeshWeights) {
+    total += entry.weight;
+  }
+  int ticket = static_cast<int>(draw.range(0, total - 1));
+  for (const MeshWeight& entry : kMeshWeights) {
+    if (ticket < entry.weight) {
+      return entry.kind;
+    }
+    ticket -= entry.weight;
+  }
+  return tmk::MeshKind::kIdentity;
+}
+
 uint32_t cause_of(const std::string& direction, const std::string& kind) {
   bool write = direction == "wr";
   bool decode = kind == "decerr";
@@ -116,6 +147,8 @@ class Test {
   bool wait_end(const tmk::Config& config, Record& record, FrameTraffic*& traffic, bool acknowledge);
   void check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts);
   void check_coverage(const FrameTraffic& traffic);
+  std::vector<std::pair<int, int>> left_edge_probes(const tmk::Config& config) const;
+  FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
   void check_invalid_row(const Plan& plan);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
   void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
@@ -124,6 +157,8 @@ class Test {
   void measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity);
   void check_accuracy();
   bool run_until_traffic(uint64_t bursts, uint64_t limit);
+  // Starts the frame and waits until it has issued its first reads
+  bool start_running(Plan& plan);
   void arm_errors(const Plan& plan, uint32_t& expected_cause);
 
   void reset_and_probe(bool with_port);
@@ -216,10 +251,12 @@ Plan Test::make_plan(int index) {
   if (o_.randomize) {
     const tmk::SceneKind kinds[] = {tmk::SceneKind::kSlanted, tmk::SceneKind::kSteps, tmk::SceneKind::kPeriodic,
                                     tmk::SceneKind::kFlat,    tmk::SceneKind::kGray,  tmk::SceneKind::kMixed};
-    width = 16 * static_cast<int>(draw.range(1, 12));
+    int drawn_width = 16 * static_cast<int>(draw.range(1, 12));
     height = 16 * static_cast<int>(draw.range(1, 4));
-    levels = 16 * static_cast<int>(draw.range(1, 8));
+    int drawn_levels = 16 * static_cast<int>(draw.range(1, 8));
     kind = kinds[draw.range(0, 5)];
+    width = o_.width_given ? width : drawn_width;
+    levels = o_.ndisp_given ? levels : drawn_levels;
   }
   plan.scene.width = width;
   plan.scene.height = height;
@@ -240,10 +277,8 @@ Plan Test::make_plan(int index) {
     plan.scene.right_mesh = tmk::MeshKind::kIdentity;
   }
   if (o_.randomize) {
-    const tmk::MeshKind meshes[] = {tmk::MeshKind::kIdentity, tmk::MeshKind::kRadial, tmk::MeshKind::kVertical,
-                                    tmk::MeshKind::kOutside, tmk::MeshKind::kExtreme};
-    plan.scene.left_mesh = meshes[draw.range(0, 4)];
-    plan.scene.right_mesh = meshes[draw.range(0, 4)];
+    plan.scene.left_mesh = draw_mesh(draw);
+    plan.scene.right_mesh = draw_mesh(draw);
     plan.scene.vertical_shift = static_cast<double>(draw.range(0, 40));
   }
   plan.frame = tmk::render_scene(plan.scene);
@@ -401,6 +436,11 @@ bool Test::run_until_traffic(uint64_t bursts, uint64_t limit) {
       limit, format("%llu read bursts of the running frame", static_cast<unsigned long long>(bursts)));
 }
 
+bool Test::start_running(Plan& plan) {
+  start(plan);
+  return run_until_traffic(4, frame_limit(plan.config));
+}
+
 // ---------------------------------------------------------------------------
 // Completion and checks
 // ---------------------------------------------------------------------------
@@ -486,6 +526,7 @@ void Test::check_invalid_row(const Plan& plan) {
 }
 
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
+  uint64_t failures_before = env_.failures.count();
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
   expect(record.config_errors == 0, format("frame %u has REC_CFG_ERR 0x%x", record.seq, record.config_errors));
   if (!traffic) {
@@ -508,7 +549,7 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
 
   tmk::FrameResult model;
   try {
-    model = tmk::run_frame(plan.config, env_.memory);
+    model = tmk::run_frame(plan.config, env_.memory, left_edge_probes(plan.config));
   } catch (const std::exception& error) {
     env_.failures.fail(env_.cycle(), std::string("reference model stopped: ") + error.what());
     return;
@@ -522,9 +563,10 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
       lowest = std::min<int>(lowest, model.winner[i]);
       highest = std::max<int>(highest, model.winner[i]);
     }
-    std::printf("compare %s: %llu mismatching pixels of %u (model: %u invalid, winners %d to %d)\n",
-                describe(plan).c_str(), static_cast<unsigned long long>(mismatches),
-                plan.config.width * plan.config.height, model.invalid_count, lowest, highest);
+    uint32_t pixels = plan.config.width * plan.config.height;
+    std::printf("compare %s: %llu mismatching pixels of %u (model: %u invalid, valid share %.1f%%, winners %d to %d)\n",
+                describe(plan).c_str(), static_cast<unsigned long long>(mismatches), pixels, model.invalid_count,
+                100.0 * (pixels - model.invalid_count) / pixels, lowest, highest);
     if (o_.compare == "all") {
       expect(record.invalid == model.invalid_count,
              format("REC_INVALID %u, model has %u invalid pixels", record.invalid, model.invalid_count));
@@ -549,6 +591,53 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (o_.limit > 0.0) {
     measure_throughput(plan, record, *traffic);
   }
+  if (env_.failures.count() == failures_before && o_.compare != "none") {
+    env_.cover_frame(frame_facts(plan.config, model));
+  }
+}
+
+// Pixels whose candidates stop short of D-1 because they would reach left of
+// column 0. The model keeps their sums over every level, so the harness can
+// tell whether a candidate beyond dmax would have won.
+std::vector<std::pair<int, int>> Test::left_edge_probes(const tmk::Config& c) const {
+  std::vector<std::pair<int, int>> pixels;
+  int columns = std::min<int>(static_cast<int>(c.width), static_cast<int>(c.ndisp) - 1);
+  for (int y = 0; y < static_cast<int>(c.height); ++y) {
+    for (int x = 0; x < columns; ++x) {
+      pixels.push_back({x, y});
+    }
+  }
+  return pixels;
+}
+
+FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model) const {
+  FrameFacts facts;
+  facts.levels = static_cast<int>(c.ndisp);
+  facts.lr = c.lr_enable;
+  facts.median = c.median_enable;
+  facts.outside_invalid = c.outside_policy != 0;
+  int top = static_cast<int>(c.ndisp) - 1;
+  for (size_t i = 0; i < model.winner.size(); ++i) {
+    facts.refine_at_zero |= c.refine_enable && model.winner[i] == 0;
+    facts.refine_at_top |= c.refine_enable && model.winner[i] == top;
+    facts.outside |= model.left_outside[i] || model.right_outside[i];
+  }
+
+  // Uniform when every rectified sample equals the first
+  facts.gray_uniform = !model.left_luma.empty();
+  for (size_t i = 0; i < model.left_luma.size() && facts.gray_uniform; ++i) {
+    facts.gray_uniform = model.left_luma[i] == model.left_luma[0] && model.right_luma[i] == model.right_luma[0] &&
+                         model.left_u[i] == model.left_u[0] && model.left_v[i] == model.left_v[0];
+  }
+
+  // A level beyond dmax with a lower sum than the winner's
+  for (const tmk::Probe& probe : model.probes) {
+    int winner = model.winner[model.index(probe.x, probe.y)];
+    for (int d = probe.x + 1; d <= top && !facts.left_edge_win; ++d) {
+      facts.left_edge_win = probe.horizontal[static_cast<size_t>(d)] < probe.horizontal[static_cast<size_t>(winner)];
+    }
+  }
+  return facts;
 }
 
 uint64_t Test::compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity) {
@@ -1108,8 +1197,7 @@ void Test::scenario_abort() {
   };
 
   // ABORT of a running frame
-  start(plan);
-  if (!run_until_traffic(4, frame_limit(plan.config))) {
+  if (!start_running(plan)) {
     return;
   }
   env_.write(tmk::reg::kCtrl, kCtrlAbort);
@@ -1118,8 +1206,7 @@ void Test::scenario_abort() {
   }
 
   // ABORT while aborting adds no cause
-  start(plan);
-  if (!run_until_traffic(4, frame_limit(plan.config))) {
+  if (!start_running(plan)) {
     return;
   }
   env_.write(tmk::reg::kCtrl, kCtrlAbort);
@@ -1131,8 +1218,7 @@ void Test::scenario_abort() {
   }
 
   // ABORT cancels a pending start
-  start(plan);
-  if (!run_until_traffic(4, frame_limit(plan.config))) {
+  if (!start_running(plan)) {
     return;
   }
   env_.write(tmk::reg::kCtrl, kCtrlStart);
@@ -1149,8 +1235,7 @@ void Test::scenario_abort() {
   expect(env_.axi.quiet(), "memory not quiet after the abort");
 
   // START while aborting becomes pending and launches a good frame
-  start(plan);
-  if (!run_until_traffic(4, frame_limit(plan.config))) {
+  if (!start_running(plan)) {
     return;
   }
   env_.write(tmk::reg::kCtrl, kCtrlAbort);
@@ -1172,8 +1257,7 @@ void Test::scenario_overrun() {
   Plan first = make_plan(0);
   Plan second = make_plan(1);
   program(first.config);
-  start(first);
-  if (!run_until_traffic(4, frame_limit(first.config))) {
+  if (!start_running(first)) {
     return;
   }
   program(second.config);
@@ -1284,6 +1368,17 @@ void Test::report_cover() {
     expect(c.most_reads >= 2 && c.interleaved_beats > 0 && c.reordered_bursts > 0,
            "cover: no overlapping reads, so no interleaving or reordering across IDs happened");
   }
+  // The fixed mode must interleave too, or the throughput strips would be
+  // measured on an easier R channel than the random tests see
+  if (o_.memory == "fixed" && env_.axi.total_reads() >= 64) {
+    uint64_t floor = env_.axi.total_reads() / kFixedReadsPerInterleave;
+    expect(c.interleaved_beats >= floor && c.reordered_bursts > 0,
+           format("cover: %llu interleaved R beats under fixed memory timing, at least %llu expected (one per %llu "
+                  "read bursts), and %llu bursts completed ahead of older ones",
+                  static_cast<unsigned long long>(c.interleaved_beats), static_cast<unsigned long long>(floor),
+                  static_cast<unsigned long long>(kFixedReadsPerInterleave),
+                  static_cast<unsigned long long>(c.reordered_bursts)));
+  }
   if (o_.layout == "page") {
     expect(c.page_splits > 0, "cover: no write burst was split at a 4 KB boundary");
   }
@@ -1306,7 +1401,6 @@ uint64_t Test::run() {
     timing.mode = MemoryTiming::Mode::kFixed;
     timing.ready_drop = 0.25;
     timing.valid_gap = 0.0;
-    timing.interleave = false;
   } else if (o_.memory != "random") {
     env_.failures.fail(0, "unknown memory mode " + o_.memory);
   }

@@ -25,6 +25,9 @@ struct Options {
   bool back_to_back = false;
   bool vary = false;
   bool randomize = false;
+  // Kept by --randomize when given on the command line
+  bool width_given = false;
+  bool ndisp_given = false;
   bool pending = false;
   std::vector<std::string> settings;
   std::string layout = "plain";

@@ -1,0 +1,184 @@
+// Functional cover points of the top-level tests, bound into tmk_tb
+module tmk_tb_cover
+  import tmk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [RegAddrWidth-1:0] paddr_i,
+    input logic                    psel_i,
+    input logic                    penable_i,
+    input logic                    pwrite_i,
+    input logic                    pready_o,
+    input logic [    RegWidth-1:0] prdata_o,
+
+    input logic       aw_valid_o,
+    input logic       aw_ready_i,
+    input logic       b_valid_i,
+    input logic       b_ready_o,
+    input logic [1:0] b_resp_i,
+    input logic       ar_valid_o,
+    input logic       ar_ready_i,
+    input logic       r_valid_i,
+    input logic       r_ready_o,
+    input logic [1:0] r_resp_i,
+    input logic       r_last_i
+);
+
+  localparam logic [RegAddrWidth-1:0] StatusOffset = RegAddrWidth'('h008);
+  localparam logic [RegAddrWidth-1:0] IntStatusOffset = RegAddrWidth'('h00C);
+  localparam int StatusBusy = 0;
+  localparam int StatusPending = 2;
+  localparam int StatusHold = 4;
+  localparam int IntOverrun = 2;
+  localparam int CountWidth = 16;
+
+  // Port events
+  logic apb_read;
+  logic read_error;
+  logic write_error;
+
+  assign apb_read    = psel_i && penable_i && pready_o && !pwrite_i;
+  assign read_error  = r_valid_i && r_ready_o && r_resp_i[1];
+  assign write_error = b_valid_i && b_ready_o && b_resp_i[1];
+
+  // Bursts outstanding at the port
+  logic [CountWidth-1:0] reads_open = '0;
+  logic [CountWidth-1:0] writes_open = '0;
+
+  // Event counts. The frame sample compares them with the counts at the last
+  // correct frame, so the counters have one writer each.
+  logic [CountWidth-1:0] read_errors = '0;
+  logic [CountWidth-1:0] write_errors = '0;
+  logic [CountWidth-1:0] mid_frame_resets = '0;
+  logic [CountWidth-1:0] read_errors_before = '0;
+  logic [CountWidth-1:0] write_errors_before = '0;
+  logic [CountWidth-1:0] mid_frame_resets_before = '0;
+
+  // A reset counts as mid-frame when it meets bursts that the port still owes
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      if (reads_open != '0 || writes_open != '0) begin
+        mid_frame_resets <= mid_frame_resets + 1'b1;
+      end
+      reads_open  <= '0;
+      writes_open <= '0;
+    end else begin
+      reads_open <= reads_open + CountWidth'(ar_valid_o && ar_ready_i)
+          - CountWidth'(r_valid_i && r_ready_o && r_last_i);
+      writes_open <= writes_open + CountWidth'(aw_valid_o && aw_ready_i)
+          - CountWidth'(b_valid_i && b_ready_o);
+      read_errors  <= read_errors + CountWidth'(read_error);
+      write_errors <= write_errors + CountWidth'(write_error);
+    end
+  end
+
+  // Frame sequencing, from APB reads of STATUS and INT_STATUS
+  logic pending_in_frame;
+  logic held_launch;
+  logic overrun;
+
+  assign pending_in_frame = apb_read && paddr_i == StatusOffset && prdata_o[StatusBusy]
+      && prdata_o[StatusPending];
+  assign held_launch = apb_read && paddr_i == StatusOffset && prdata_o[StatusHold];
+  assign overrun = apb_read && paddr_i == IntStatusOffset && prdata_o[IntOverrun];
+
+  covergroup sequencing_cover;
+    pending_start: coverpoint pending_in_frame {bins seen = {1};}
+    held_start: coverpoint held_launch {bins seen = {1};}
+    start_overrun: coverpoint overrun {bins seen = {1};}
+  endgroup
+
+  sequencing_cover sequencing = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && apb_read) begin
+      sequencing.sample();
+    end
+  end
+
+  // Facts of a correct frame. The harness computes those that only the block
+  // could see from the reference model and passes them in.
+  int   levels;
+  logic lr_on;
+  logic median_on;
+  logic refine_zero;
+  logic refine_top;
+  logic left_edge_win;
+  logic gray_uniform;
+  logic outside_seen;
+  logic outside_invalid;
+  logic after_read_error;
+  logic after_write_error;
+  logic after_reset;
+
+  covergroup frame_cover;
+    level_class: coverpoint levels {
+      bins d16 = {16};
+      bins d32_to_d112 = {[32 : 112]};
+      bins d128 = {128};
+    }
+    left_right: coverpoint lr_on {bins off = {0}; bins on = {1};}
+    median: coverpoint median_on {bins off = {0}; bins on = {1};}
+    left_right_median: cross left_right, median;
+    refine_at_zero: coverpoint refine_zero {bins seen = {1};}
+    refine_at_top: coverpoint refine_top {bins seen = {1};}
+    left_of_column_zero: coverpoint left_edge_win {bins would_win = {1};}
+    gray: coverpoint gray_uniform {bins uniform = {1};}
+    outside: coverpoint outside_seen {bins seen = {1};}
+    outside_policy: coverpoint outside_invalid {bins replicate = {0}; bins invalid = {1};}
+    outside_by_policy: cross outside, outside_policy;
+    read_error_recovery: coverpoint after_read_error {bins seen = {1};}
+    write_error_recovery: coverpoint after_write_error {bins seen = {1};}
+    reset_recovery: coverpoint after_reset {bins seen = {1};}
+  endgroup
+
+  frame_cover frame = new;
+
+  export "DPI-C" function tmk_cover_frame;
+
+  function automatic void tmk_cover_frame(input int frame_levels, input int lr, input int median,
+                                          input int refine_low, input int refine_high,
+                                          input int left_edge, input int gray,
+                                          input int outside, input int outside_policy);
+    levels            = frame_levels;
+    lr_on             = lr != 0;
+    median_on         = median != 0;
+    refine_zero       = refine_low != 0;
+    refine_top        = refine_high != 0;
+    left_edge_win     = left_edge != 0;
+    gray_uniform      = gray != 0;
+    outside_seen      = outside != 0;
+    outside_invalid   = outside_policy != 0;
+    after_read_error  = read_errors != read_errors_before;
+    after_write_error = write_errors != write_errors_before;
+    after_reset       = mid_frame_resets != mid_frame_resets_before;
+    frame.sample();
+    read_errors_before      = read_errors;
+    write_errors_before     = write_errors;
+    mid_frame_resets_before = mid_frame_resets;
+  endfunction
+
+endmodule
+
+bind tmk_tb tmk_tb_cover u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .paddr_i   (paddr_i),
+    .psel_i    (psel_i),
+    .penable_i (penable_i),
+    .pwrite_i  (pwrite_i),
+    .pready_o  (pready_o),
+    .prdata_o  (prdata_o),
+    .aw_valid_o(aw_valid_o),
+    .aw_ready_i(aw_ready_i),
+    .b_valid_i (b_valid_i),
+    .b_ready_o (b_ready_o),
+    .b_resp_i  (b_resp_i),
+    .ar_valid_o(ar_valid_o),
+    .ar_ready_i(ar_ready_i),
+    .r_valid_i (r_valid_i),
+    .r_ready_o (r_ready_o),
+    .r_resp_i  (r_resp_i),
+    .r_last_i  (r_last_i)
+);
