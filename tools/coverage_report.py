@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-unit line and branch coverage from a merged Verilator coverage file."""
+"""Per-unit line and branch coverage and the functional cover bins from a merged Verilator coverage file."""
 
 import argparse
 import glob
@@ -137,6 +137,57 @@ def check_cover_points(logs, run):
     return all(reached for _, reached in checks) and not problems
 
 
+def read_bin_names(path):
+    names = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            if not re.fullmatch(r"\w+\.\w+\.\w+", text):
+                sys.exit(f"coverage: FAIL, {path}:{number} is not covergroup.coverpoint.bin")
+            names.append(text)
+    return names
+
+
+def check_cover_bins(points, expected_path, parts):
+    """Functional cover bins: every listed bin present and reached, and no bin that is not listed."""
+    counts = defaultdict(int)
+    for point in points:
+        if point.get("t") == "covergroup":
+            counts[point.get("h", "")] += point["count"]
+    # Tests that reached each bin, from the per-test files
+    reached_by = defaultdict(set)
+    for path in sorted(parts):
+        test = os.path.basename(path).split(".")[0]
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for text in handle:
+                if "covergroup" not in text:
+                    continue
+                match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+                if not match:
+                    sys.exit(f"coverage: FAIL, a cover group line of {path} does not parse")
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+                if int(match.group(2)) > 0:
+                    reached_by[fields.get("h", "")].add(test)
+    expected = read_bin_names(expected_path)
+    ok = bool(counts)
+    print(f"\nfunctional cover bins ({len(expected)} listed in {expected_path}, {len(counts)} in the data)")
+    for name in expected:
+        if name not in counts:
+            print(f"  MISSING  {name} is not in the coverage data")
+            ok = False
+            continue
+        tests = sorted(reached_by[name])
+        shown = ", ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
+        print(f"  {'reached' if counts[name] else 'EMPTY  '}  {name:<50} {counts[name]:>8}  {shown}")
+        ok &= counts[name] > 0
+    for name in sorted(set(counts) - set(expected)):
+        print(f"  UNLISTED {name} is in the data but not in {expected_path}")
+        ok = False
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
@@ -145,10 +196,11 @@ def main():
     parser.add_argument("--tests", required=True, help="output of the test runner")
     parser.add_argument("--parts", required=True, help="folder of the per-test coverage files")
     parser.add_argument("--logs", required=True)
+    parser.add_argument("--bins", required=True, help="functional cover bins that must be reached")
     parser.add_argument("--uncovered", type=int, default=8, help="uncovered ranges printed per unit")
     args = parser.parse_args()
 
-    for path in (args.data, args.exclude, args.tests):
+    for path in (args.data, args.exclude, args.tests, args.bins):
         if not os.path.isfile(path):
             print(f"coverage: FAIL, {path} is missing")
             return 1
@@ -186,7 +238,8 @@ def main():
     arms = defaultdict(int)
     lines = defaultdict(int)
     dropped = defaultdict(int)
-    for point in parse_points(args.data):
+    points = parse_points(args.data)
+    for point in points:
         path, line, unit = point.get("f", ""), int(point.get("l", 0)), unit_of(point.get("h", ""))
         if not path.startswith("rtl/") or unit is None:
             continue
@@ -244,6 +297,7 @@ def main():
             print(f"  {unit:<11} {path}:{first}-{last}  {source[:70]}")
 
     ok &= check_cover_points(args.logs, run)
+    ok &= check_cover_bins(points, args.bins, parts)
     print(f"\ncoverage: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

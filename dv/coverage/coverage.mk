@@ -8,6 +8,7 @@ COVERAGE_JOBS       ?= $(or $(TEST_JOBS),2)
 COVERAGE_BUILD_JOBS ?= $(or $(HARNESS_BUILD_JOBS),2)
 COVERAGE_EXCLUDE    := dv/coverage/exclusions.txt
 COVERAGE_FEATURES   ?= dv/tests/features.txt
+COVERAGE_BINS       := dv/coverage/cover_bins.txt
 
 # The two 1280x96 throughput strips run about eight minutes each under coverage
 # and reached no point that the rest of the list misses, so they are left out to
@@ -16,13 +17,13 @@ COVERAGE_SKIP       ?= path_throughput_identity mesh_throughput_vertical
 COVERAGE_ONLY       := $(shell sed -e 's/\#.*//' dv/tests/list | awk 'NF >= 2 {print $$1}' \
                          | grep -vxF $(patsubst %,-e %,$(or $(COVERAGE_SKIP),-)) | paste -sd, -)
 
-# The harness build with line coverage (branch points included) and no toggle
-# coverage. The bound writer saves each test's counters at the end of the run.
+# The harness build with line coverage (branch points included), the cover
+# groups of dv/harness/tmk_tb_cover.sv and no toggle coverage. The bound writer saves each test's counters at the end of the run.
 COVERAGE_VFLAGS := --cc --exe --build -j $(COVERAGE_BUILD_JOBS) --threads 1 \
 	--top-module tmk_tb --prefix Vtmk_tb \
 	--assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Irtl \
-	--coverage-line --output-split 4000 \
+	--coverage-line --coverage-user --output-split 4000 \
 	-CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -38,7 +39,7 @@ $(COVERAGE_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP)
 	@test -n "$(HARNESS_CPP)" || { echo "coverage: FAIL, dv/harness/harness.mk must be included first"; exit 1; }
 	@mkdir -p $(COVERAGE_DIR)
 	$(VERILATOR) $(COVERAGE_VFLAGS) --Mdir $(COVERAGE_DIR)/obj -o $(CURDIR)/$(COVERAGE_BIN) \
-		$(HARNESS_RTL) dv/harness/tmk_tb.sv $(COVERAGE_SV) \
+		$(HARNESS_RTL) $(HARNESS_SV) $(COVERAGE_SV) \
 		$(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP) $(COVERAGE_CPP)) \
 		> $(COVERAGE_DIR)/build.log 2>&1 \
 		|| { tail -40 $(COVERAGE_DIR)/build.log; echo "coverage: FAIL, harness build"; exit 1; }
@@ -59,7 +60,7 @@ coverage: $(COVERAGE_BIN)
 	python3 tools/coverage_report.py --data $(COVERAGE_DIR)/merged.dat \
 		--exclude $(COVERAGE_EXCLUDE) --limit $(COVERAGE_LIMIT) \
 		--tests $(COVERAGE_DIR)/tests.out --parts $(COVERAGE_DIR)/data \
-		--logs $(COVERAGE_DIR)/logs; report=$$?; \
+		--logs $(COVERAGE_DIR)/logs --bins $(COVERAGE_BINS); report=$$?; \
 	[ $$tests -eq 0 ] || echo "coverage: FAIL, the test list failed under the coverage build"; \
 	[ $$merged -eq 0 ] || echo "coverage: FAIL, verilator_coverage could not merge or annotate"; \
 	[ $$tests -eq 0 ] && [ $$merged -eq 0 ] && [ $$report -eq 0 ]
