@@ -312,7 +312,12 @@ Plan Test::make_plan(int index) {
       }
     }
     c.weight_shift = static_cast<uint32_t>(draw.range(0, 7));
-    c.uniqueness = draw.range(0, 1) ? static_cast<uint32_t>(draw.range(0, 255)) : 0;
+    // A ratio above 64 of 256 invalidates nearly every pixel, so it is drawn
+    // only one time in ten
+    int64_t uniqueness_pick = draw.range(0, 9);
+    c.uniqueness = uniqueness_pick < 5   ? 0
+                   : uniqueness_pick < 9 ? static_cast<uint32_t>(draw.range(1, 63))
+                                         : static_cast<uint32_t>(draw.range(64, 255));
     c.lr_enable = draw.range(0, 1);
     c.lr_threshold = static_cast<uint32_t>(draw.range(0, 3));
     c.median_enable = draw.range(0, 1);
@@ -592,7 +597,12 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
     measure_throughput(plan, record, *traffic);
   }
   if (env_.failures.count() == failures_before && o_.compare != "none") {
-    env_.cover_frame(frame_facts(plan.config, model));
+    FrameFacts facts = frame_facts(plan.config, model);
+    std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
+                "uniform %d, outside %d under policy %s\n",
+                facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
+                facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate");
+    env_.cover_frame(facts);
   }
 }
 
