@@ -95,7 +95,15 @@ and queues writes in AW order, matching W beats that arrive before their AW.
    * - ``fixed``
      - 100 cycles
      - each READY low with probability 0.25
-     - oldest burst first, no interleaving
+     - random ready burst per beat (reordering and interleaving across IDs), no gaps
+
+In the ``random`` and ``fixed`` modes the memory picks one of the bursts whose
+latency has passed for every R beat, so beats of different IDs interleave and a
+younger burst can complete first. The ``fixed`` mode differs from ``random``
+only in its constant latency, its stall rate and the absence of gaps, which
+keeps the throughput strips comparable from run to run. A beat counts as
+interleaved when its ID differs from the previous beat's while that earlier
+burst is still unfinished.
 
 Errors are injected by address range or by burst count, once per rule. A read
 error is given on every beat of the burst, a write error on its B response. The
@@ -302,6 +310,9 @@ disparity and validity only.
    * - ``refine_range_ends``
      - path, refine
      - Refinement where the winner sits at 0 or at the top of the range (``dmax`` is below ``D - 1`` near the left edge), which stays integer
+   * - ``refine_top_of_range``
+     - path, refine
+     - Repeated texture at 16 levels over 96 columns, so winners sit at 0 and at ``D - 1`` itself, where the output stays integer
    * - ``conf_gain_uniqueness``
      - path, conf
      - Uniqueness ratio 40 and confidence gain 3, compared on every pixel
@@ -323,9 +334,12 @@ disparity and validity only.
    * - ``full_vertical_b2b_vary``
      - all but regs
      - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
-   * - ``random_draw_101`` to ``random_draw_104``
+   * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness, left-right, median, refinement and gain drawn from the seed (``--randomize``)
+   * - ``random_draw_108_w320_d128``
+     - all but regs
+     - The same draw at a fixed 320 columns and 128 levels
    * - ``err_read_slverr``, ``err_write_decerr``
      - path, errors
      - An error response in mid-frame, the cause bit, then a correct frame
@@ -342,13 +356,47 @@ disparity and validity only.
      - path, refine, conf, lr, median
      - Accuracy target on the accuracy scene set, every pixel also compared with the model
 
+Random draws
+============
+
+``--randomize`` draws the size (16 to 192 columns, 16 to 64 rows), the range
+(16 to 128 levels), the scene and every register setting from the seed. A
+``--width`` or ``--ndisp`` on the command line is kept instead of drawn. Half
+the draws turn the uniqueness test off, four in ten draw a ratio of 1 to 63
+and one in ten a ratio of 64 to 255, because a strict ratio leaves almost no
+pixel valid. The mesh of each camera is drawn with fixed weights out of ten, so that most
+frames keep most of their pixels valid:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mesh
+     - Weight
+   * - identity
+     - 3
+   * - radial
+     - 3
+   * - vertical (shift 0 to 40 rows)
+     - 2
+   * - outside
+     - 1
+   * - extreme
+     - 1
+
+Every compared frame prints its valid share (the model's valid pixels over
+W x H) on its ``compare`` line, so a draw that left little to compare shows
+in the log.
+
 Cover points
 ============
 
 Every test prints one ``cover:`` line with the counts below. A test with the
 ``random`` memory mode and at least 64 read bursts fails without an AR and a W
 stall, without two reads outstanding at once, or without interleaving and
-reordering. A ``page`` layout test fails without a split at a 4 KB boundary,
+reordering. A test with the ``fixed`` mode and at least 64 read bursts fails
+with fewer interleaved R beats than one per 16 read bursts, or without a burst
+completing ahead of an older one, so the throughput strips are measured with
+interleaved read data. A ``page`` layout test fails without a split at a 4 KB boundary,
 an error test fails when no error response was given, and a test with
 ``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
 
@@ -360,7 +408,7 @@ an error test fails when no error response was given, and a test with
    * - AR, AW and W held by a low READY
      - every ``random`` and ``fixed`` test
    * - R beats of two bursts interleaved, and a burst completing before an older one
-     - every ``random`` test with overlapping reads
+     - every ``random`` and ``fixed`` test with overlapping reads
    * - Reads outstanding at once (the largest number is printed, up to 16)
      - every frame test
    * - W beat accepted before its AW
@@ -373,6 +421,73 @@ an error test fails when no error response was given, and a test with
      - ``regs_*`` (checked, so a miss fails)
    * - Reset with reads or writes in flight
      - ``reset_port_mid_frame`` (the queues at the reset are printed)
+
+Functional cover groups
+=======================
+
+The corner cases of the requirements are covergroups in
+``dv/harness/tmk_tb_cover.sv``, a module bound into ``tmk_tb`` in every harness
+build. ``make coverage`` builds the harness with ``--coverage-user``, so the
+bins land in the same coverage data files as the line and branch points.
+``tools/coverage_report.py`` reads the merged file, prints every bin with its
+count and the tests that reached it, and fails when a bin of
+``dv/coverage/cover_bins.txt`` is empty or missing, when the data holds a bin
+that the list does not name, or when any line of the file does not parse.
+
+Bins of ``sequencing_cover`` are sampled at every completed APB read, from the
+port alone. Bins of ``frame_cover`` are sampled once for every frame that
+passed all its checks (compared with the model, written exactly once, counters
+right). Facts that only the block could see are computed in the harness from
+the reference model's planes and passed in through the exported function
+``tmk_cover_frame``. The recovery bins combine both sides: the module counts
+error responses and resets at the port, and a bin is hit when a correct frame
+follows such an event. Every sampled frame also prints a ``frame cover:`` line
+with its facts, so the bins a test reaches can be read from its log in any
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Hit when
+     - Source
+   * - ``left_of_column_zero.would_win``
+     - For a pixel with ``x < D-1``, a level beyond ``dmax = x`` has a lower
+       ``H`` than the winner
+     - model (sums of every level at each pixel with ``x < D-1``)
+   * - ``gray.uniform``
+     - Every rectified ``YL``, ``UL``, ``VL`` and ``YR`` sample of the frame is
+       equal, so every cost ties
+     - model
+   * - ``refine_at_zero.seen``, ``refine_at_top.seen``
+     - REFINE is on and some pixel's winner is 0, or ``D-1``
+     - model
+   * - ``outside_by_policy.seen_x_replicate``, ``seen_x_invalid``
+     - Some sample of either camera lies outside its source, under each
+       outside policy
+     - model
+   * - ``read_error_recovery.seen``, ``write_error_recovery.seen``
+     - A correct frame follows an R beat or B response with SLVERR or DECERR
+     - port, then harness
+   * - ``reset_recovery.seen``
+     - A correct frame follows a reset that met bursts outstanding at the port
+     - port, then harness
+   * - ``level_class`` ``d16``, ``d32_to_d112``, ``d128``
+     - A correct frame at 16, 32 to 112, or 128 levels
+     - harness
+   * - ``left_right_median``, four crosses
+     - A correct frame with the left-right check off or on, crossed with the
+       median off or on
+     - harness
+   * - ``pending_start.seen``
+     - A read of ``STATUS`` shows BUSY and PENDING
+     - port
+   * - ``held_start.seen``
+     - A read of ``STATUS`` shows HOLD
+     - port
+   * - ``start_overrun.seen``
+     - A read of ``INT_STATUS`` shows OVERRUN
+     - port
 
 Not covered
 ===========
