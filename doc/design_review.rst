@@ -103,9 +103,10 @@ Plan review
      - high
      - The right-census window is split by lane and both units are rows of
        lane slices, laid out slice by slice.
-     - Layout of ``tmk_hagg_lane`` with the shared flow configuration,
-       routed clean with positive slack (README results); synthesis of
-       every lane.
+     - Partly covered. Only ``tmk_hagg_lane`` has been laid out (routed
+       clean with positive slack, README results), on a copy of the tree
+       before ``make pnr`` existed. No ``tmk_vagg`` slice has been laid out,
+       and ``make synth`` of the full design has not been run.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.
@@ -113,7 +114,7 @@ Plan review
      - The second cost is found in the streaming pass, so one group is taken
        every cycle.
      - ``unit-sel`` at full rate with an assertion on input stalls;
-       ``path_throughput_identity``.
+       ``path_throughput_identity`` and ``mesh_throughput_vertical``.
    * - 11
      - Every array over 4,096 bits was mapped to single-port macros, including
        windows that need 16 to 32 reads a cycle.
@@ -126,7 +127,7 @@ Plan review
        40-row mesh was never checked.
      - medium
      - Both strips run in CI.
-     - The two throughput tests.
+     - ``path_throughput_identity`` and ``mesh_throughput_vertical``.
 
 Second review
 =============
@@ -153,8 +154,9 @@ A second reading of the plan against the requirements found four more cases.
        right flag of ``x - d1`` is set, with the left-right check on or off.
        The right flag travels with each final right disparity into the
        history.
-     - ``mesh_outside_invalid`` and ``mesh_extreme_invalid``;
-       ``unit-post``.
+     - ``mesh_right_row_outside_lr`` and ``mesh_right_row_outside_nolr``
+       (row -1 exactly as in the case), ``mesh_outside_invalid`` and
+       ``mesh_extreme_invalid``; ``unit-post``.
    * - S2
      - After an abort or an AXI error the fate of a pending START was open. A
        driver that aborts before a reset could see the next frame launch and
@@ -179,7 +181,7 @@ A second reading of the plan against the requirements found four more cases.
      - medium
      - The figure is taken over 48 output rows in the middle of a 96-row frame
        while source rows are still being read.
-     - The two throughput tests.
+     - ``path_throughput_identity`` and ``mesh_throughput_vertical``.
 
 RTL review
 ==========
