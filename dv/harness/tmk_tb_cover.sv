@@ -68,7 +68,7 @@ module tmk_tb_cover
           - CountWidth'(r_valid_i && r_ready_o && r_last_i);
       writes_open <= writes_open + CountWidth'(aw_valid_o && aw_ready_i)
           - CountWidth'(b_valid_i && b_ready_o);
-      read_errors  <= read_errors + CountWidth'(read_error);
+      read_errors <= read_errors + CountWidth'(read_error);
       write_errors <= write_errors + CountWidth'(write_error);
     end
   end
@@ -114,9 +114,7 @@ module tmk_tb_cover
 
   covergroup frame_cover;
     level_class: coverpoint levels {
-      bins d16 = {16};
-      bins d32_to_d112 = {[32 : 112]};
-      bins d128 = {128};
+      bins d16 = {16}; bins d32_to_d112 = {[32 : 112]}; bins d128 = {128};
     }
     left_right: coverpoint lr_on {bins off = {0}; bins on = {1};}
     median: coverpoint median_on {bins off = {0}; bins on = {1};}
@@ -139,8 +137,8 @@ module tmk_tb_cover
 
   function automatic void tmk_cover_frame(input int frame_levels, input int lr, input int median,
                                           input int refine_low, input int refine_high,
-                                          input int left_edge, input int gray,
-                                          input int outside, input int outside_policy);
+                                          input int left_edge, input int gray, input int outside,
+                                          input int outside_policy);
     levels            = frame_levels;
     lr_on             = lr != 0;
     median_on         = median != 0;
