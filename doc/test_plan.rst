@@ -364,8 +364,8 @@ Random draws
 ``--width`` or ``--ndisp`` on the command line is kept instead of drawn. Half
 the draws turn the uniqueness test off, four in ten draw a ratio of 1 to 63
 and one in ten a ratio of 64 to 255, because a strict ratio leaves almost no
-pixel valid. The mesh of each camera is drawn with fixed weights out of ten, so that most
-frames keep most of their pixels valid:
+pixel valid. The mesh of each camera is drawn with fixed weights out of ten,
+so that most frames keep most of their pixels valid:
 
 .. list-table::
    :header-rows: 1
@@ -396,9 +396,9 @@ stall, without two reads outstanding at once, or without interleaving and
 reordering. A test with the ``fixed`` mode and at least 64 read bursts fails
 with fewer interleaved R beats than one per 16 read bursts, or without a burst
 completing ahead of an older one, so the throughput strips are measured with
-interleaved read data. A ``page`` layout test fails without a split at a 4 KB boundary,
-an error test fails when no error response was given, and a test with
-``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
+interleaved read data. A ``page`` layout test fails without a split at a 4 KB
+boundary, an error test fails when no error response was given, and a test
+with ``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
 
 .. list-table::
    :header-rows: 1
@@ -456,8 +456,8 @@ build.
        ``H`` than the winner
      - model (sums of every level at each pixel with ``x < D-1``)
    * - ``gray.uniform``
-     - Every rectified ``YL``, ``UL``, ``VL`` and ``YR`` sample of the frame is
-       equal, so every cost ties
+     - Each rectified plane (``YL``, ``UL``, ``VL`` and ``YR``) holds a single
+       value, so every cost ties
      - model
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
