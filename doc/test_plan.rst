@@ -451,43 +451,56 @@ build.
    * - Bin
      - Hit when
      - Source
+     - Directed tests that reach it
    * - ``left_of_column_zero.would_win``
      - For a pixel with ``x < D-1``, a level beyond ``dmax = x`` has a lower
        ``H`` than the winner
      - model (sums of every level at each pixel with ``x < D-1``)
+     - ``path_left_edge_d128`` and most frame tests
    * - ``gray.uniform``
      - Each rectified plane (``YL``, ``UL``, ``VL`` and ``YR``) holds a single
        value, so every cost ties
      - model
+     - ``path_gray_uniform``, ``conf_gray_ties``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model
+     - ``refine_range_ends`` (0), ``refine_top_of_range`` (both)
    * - ``outside_by_policy.seen_x_replicate``, ``seen_x_invalid``
      - Some sample of either camera lies outside its source, under each
        outside policy
      - model
+     - ``mesh_outside_*``, ``mesh_extreme_*``
    * - ``read_error_recovery.seen``, ``write_error_recovery.seen``
      - A correct frame follows an R beat or B response with SLVERR or DECERR
      - port, then harness
+     - ``err_read_*``, ``err_write_*``
    * - ``reset_recovery.seen``
      - A correct frame follows a reset that met bursts outstanding at the port
      - port, then harness
+     - ``reset_port_mid_frame``, ``reset_port_wide_reads``
    * - ``level_class`` ``d16``, ``d32_to_d112``, ``d128``
      - A correct frame at 16, 32 to 112, or 128 levels
      - harness
+     - ``path_16x16_d16``, ``path_80x48_d48``, ``path_left_edge_d128``
    * - ``left_right_median``, four crosses
      - A correct frame with the left-right check off or on, crossed with the
        median off or on
      - harness
+     - ``path_*``, ``median_only``, ``lr_default_threshold``,
+       ``full_reset_configuration``
    * - ``pending_start.seen``
      - A read of ``STATUS`` shows BUSY and PENDING
      - port
+     - ``path_back_to_back_reconfig``
    * - ``held_start.seen``
      - A read of ``STATUS`` shows HOLD
      - port
+     - ``regs_records_hold``
    * - ``start_overrun.seen``
      - A read of ``INT_STATUS`` shows OVERRUN
      - port
+     - ``regs_overrun_pending``
 
 Not covered
 ===========
