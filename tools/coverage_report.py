@@ -51,21 +51,26 @@ def assertion_ranges(path):
     return ranges
 
 
-def read_exclusions(path):
-    """Lines of the form file:first[-last] point-kind category: reason."""
-    exclusions = []
+def entries(path):
+    """Numbered lines of a list file, without blank lines and comments."""
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(all|block|if|elsif|else|case|cond_then|cond_else)\s+"
-                             r"(unreachable|unmeasured):\s+(\S.{15,})$", text)
-            if not match or not os.path.isfile(match.group(1)):
-                sys.exit(f"coverage: FAIL, exclusion {path}:{number} needs an existing file:line range, a point kind, "
-                         "a category and a reason")
-            first = int(match.group(2))
-            exclusions.append((match.group(1), first, int(match.group(3) or first), match.group(4), match.group(5)))
+            if text and not text.startswith("#"):
+                yield number, text
+
+
+def read_exclusions(path):
+    """Lines of the form file:first[-last] point-kind category: reason."""
+    exclusions = []
+    for number, text in entries(path):
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(all|block|if|elsif|else|case|cond_then|cond_else)\s+"
+                         r"(unreachable|unmeasured):\s+(\S.{15,})$", text)
+        if not match or not os.path.isfile(match.group(1)):
+            sys.exit(f"coverage: FAIL, exclusion {path}:{number} needs an existing file:line range, a point kind, "
+                     "a category and a reason")
+        first = int(match.group(2))
+        exclusions.append((match.group(1), first, int(match.group(3) or first), match.group(4), match.group(5)))
     return exclusions
 
 
@@ -139,14 +144,10 @@ def check_cover_points(logs, run):
 
 def read_bin_names(path):
     names = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            if not re.fullmatch(r"\w+\.\w+\.\w+", text):
-                sys.exit(f"coverage: FAIL, {path}:{number} is not covergroup.coverpoint.bin")
-            names.append(text)
+    for number, text in entries(path):
+        if not re.fullmatch(r"\w+\.\w+\.\w+", text):
+            sys.exit(f"coverage: FAIL, {path}:{number} is not covergroup.coverpoint.bin")
+        names.append(text)
     return names
 
 
