@@ -250,7 +250,10 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        weight codes are rotated into slot order instead, once per step, and
        the 93 bits are shared by all lanes in ``tmk_hagg``. The lane keeps its
        4,578 flops and goes from 24,839 to 24,918 cells and from 3,766 to
-       3,792 um2 (``make synth UNIT=tmk_hagg_lane``). Power was not measured.
+       3,792 um2 (``make synth UNIT=tmk_hagg_lane``). The worst setup slack of
+       ``tmk_hagg`` after synthesis goes from +1,343 to +1,211 ps, now on the
+       path from ``frame_abort_i`` to the rotated codes
+       (``make synth UNIT=tmk_hagg``). Power was not measured.
      - ``unit-agg`` (frames wider than the window at 16 to 128 levels, with
        stalls and an abort) and the top-level tests above, with
        ``path_throughput_identity`` still at 7.97 cycles per pixel
@@ -258,10 +261,13 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        assertion that the rotated codes belong to the step in process.
    * - C2
      - The total-weight lane of ``tmk_hagg`` was a full lane with storage for
-       eight groups, of which it only ever used group 0.
-     - low
+       eight groups, of which it only ever used group 0. Synthesis kept all
+       eight, 24,794 cells and 3,770 um2.
+     - medium
      - The lane takes the number of groups as a parameter, and the
-       total-weight lane holds one.
+       total-weight lane holds one, 9,253 cells and 1,300 um2. ``tmk_hagg``
+       goes from 437,796 to 426,104 cells and from 66,600 to 65,128 um2
+       (``make synth UNIT=tmk_hagg``).
      - ``unit-agg``, which checks ``Wt`` of every output, and the top-level
        tests above.
    * - C3
