@@ -4,6 +4,11 @@
 Lines are drawn from the units' RTL, half from control logic and half from
 data paths, by shuf with a random source made from a fixed seed. Each line
 then gets one fault from a fixed list of operators.
+
+Verification code is never offered: assertion statements, the bodies of
+`ifndef SYNTHESIS and `ifdef FORMAL blocks, and any line whose assigned
+signals are read only there, because no test of the product can see a fault
+in them.
 """
 import argparse
 import pathlib
@@ -74,6 +79,103 @@ def operators(text):
     return [(name, new) for name, new in found if new != text]
 
 
+VERIFICATION_MACROS = {"SYNTHESIS": "ifndef", "FORMAL": "ifdef"}
+IDENTIFIER = re.compile(r"[A-Za-z_]\w*")
+TARGET = re.compile(r"^\s*(?:end\s+)?(?:else\s+)?(?:assign\s+)?([A-Za-z_]\w*)[\w\.\[\]:+\-\s']*?\s(?:<=|=)\s")
+OUTPUT_PORT = re.compile(r"^\s*output\b")
+# A declaration has whitespace after its type, unlike a cast such as ref_t'(x)
+DECLARED = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t)\s[^=]*;")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0]
+
+
+def verification_lines(lines):
+    """Flags per line: inside an assertion statement or a verification-only block."""
+    flags = []
+    stack = []
+    in_property = False
+    for text in lines:
+        directive = re.match(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            word, macro = directive.group(1), directive.group(2)
+            if word in ("ifdef", "ifndef"):
+                stack.append(VERIFICATION_MACROS.get(macro) == word)
+            elif word == "else" and stack:
+                stack[-1] = False
+            elif word == "elsif" and stack:
+                stack[-1] = VERIFICATION_MACROS.get(macro) == "ifdef"
+            elif word == "endif" and stack:
+                stack.pop()
+            flags.append(True)
+            continue
+        if PROPERTY.search(strip_comment(text)):
+            in_property = True
+        flags.append(in_property or any(stack))
+        if in_property:
+            in_property = not strip_comment(text).rstrip().endswith(";")
+    return flags
+
+
+def assigned_signals(lines, index):
+    """Signals that line index assigns, or that the if or case on it controls."""
+    text = strip_comment(lines[index])
+    controls = re.match(r"^\s*(?:end\s+)?(?:else\s+)?(if|case)\b", text)
+    if not controls:
+        target = TARGET.match(text)
+        return {target.group(1)} if target else set()
+    signals = set()
+    if controls.group(1) == "case":
+        for following in lines[index + 1:]:
+            following = strip_comment(following)
+            if re.search(r"\bendcase\b", following):
+                break
+            target = TARGET.match(following)
+            if target:
+                signals.add(target.group(1))
+        return signals
+    # Skip the end that closes the previous branch on an "end else if" line
+    tokens = re.findall(r"\b(begin|end|else)\b", re.sub(r"^\s*end\b", "", text))
+    depth = tokens.count("begin") - tokens.count("end")
+    if depth <= 0:
+        # A single statement without begin, on the same line or the next one
+        target = TARGET.match(re.sub(r"^.*?\)\s*", "", text, count=1)) or (
+            TARGET.match(strip_comment(lines[index + 1])) if index + 1 < len(lines) else None)
+        return {target.group(1)} if target else set()
+    position = index + 1
+    while position < len(lines) and depth > 0:
+        following = strip_comment(lines[position])
+        target = TARGET.match(following)
+        if target:
+            signals.add(target.group(1))
+        for token in re.findall(r"\b(begin|end)\b", following):
+            depth += 1 if token == "begin" else -1
+        position += 1
+        # An else on the next line belongs to the same condition
+        if (depth == 0 and position < len(lines)
+                and re.match(r"^\s*else\b.*\bbegin\b", lines[position])):
+            depth = 1
+            position += 1
+    return signals
+
+
+def product_reads(lines, verification):
+    """Identifiers read by product logic: outside verification code and not as an assignment target."""
+    reads = set()
+    for text, flagged in zip(lines, verification):
+        if flagged:
+            continue
+        text = strip_comment(text)
+        if DECLARED.match(text) and not OUTPUT_PORT.match(text):
+            continue
+        target = TARGET.match(text)
+        if target:
+            text = text[:target.start(1)] + text[target.end(1):]
+        reads.update(IDENTIFIER.findall(text))
+    return reads
+
+
 def unit_of(path):
     name = path.stem[len("tmk_"):]
     for unit in sorted(UNITS, key=len, reverse=True):
@@ -117,6 +219,10 @@ def main():
     parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units")
     parser.add_argument("--test", action="append", default=[],
                         help="unit=make-target, default unit-<unit> or test")
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw half and half, or only one kind for a replacement row")
+    parser.add_argument("--first-id", type=int, default=0,
+                        help="id of the first new row, default one past the table's last")
     arguments = parser.parse_args()
 
     units = arguments.units.split(",")
@@ -130,16 +236,18 @@ def main():
         unit = unit_of(path)
         if unit not in units:
             continue
-        in_property = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
-            # Assertions are not product logic
-            if PROPERTY.search(text):
-                in_property = True
-            if in_property:
-                in_property = not text.rstrip().endswith(";")
+        lines = path.read_text().splitlines()
+        verification = verification_lines(lines)
+        reads = product_reads(lines, verification)
+        for number, text in enumerate(lines, start=1):
+            if verification[number - 1]:
                 continue
             if (SKIP.search(text) or DECLARATION.match(text) or not text.strip()
                     or (str(path), str(number)) in taken):
+                continue
+            # A line that only feeds verification code cannot be seen by a test
+            signals = assigned_signals(lines, number - 1)
+            if signals and not signals & reads:
                 continue
             if operators(text):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
@@ -147,7 +255,8 @@ def main():
 
     work = pathlib.Path("build/mutants")
     work.mkdir(parents=True, exist_ok=True)
-    control_count = arguments.count // 2
+    control_count = {"both": arguments.count // 2, "control": arguments.count,
+                     "data": 0}[arguments.kind]
     drawn = [("control", line) for line in
              shuf(candidates["control"], control_count, arguments.seed, work)]
     drawn += [("data", line) for line in
@@ -156,7 +265,10 @@ def main():
         print(f"mutants_draw: only {len(drawn)} lines available for {arguments.count} rows")
 
     # Fault per line, picked with the same seed
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    next_id = arguments.first_id or 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    used = {row["id"] for row in rows}
+    if any(f"m{number:03d}" in used for number in range(next_id, next_id + len(drawn))):
+        sys.exit(f"mutants_draw: ids from m{next_id:03d} are already in {TABLE}")
     new_rows = []
     for kind, location in drawn:
         file_name, number = location.rsplit(":", 1)

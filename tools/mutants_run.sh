@@ -14,8 +14,9 @@ limit=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
 
 units=$(grep -v '^#' "$joined" | tr -s ' \n' ' ')
-rows=$(awk -F'\t' -v units=" $units " '
+rows=$(awk -F'\t' -v units=" $units " -v only=" ${MUTANT_ROWS:-} " '
   /^#/ || $1 == "id" || NF < 9 { next }
+  only != "  " && !index(only, " " $1 " ") { next }
   index(units, " " $2 " ") { print $1 }' "$table")
 if [ -z "$rows" ]; then
   echo "FAIL mutants: no table rows for the joined units ($units)"
@@ -30,6 +31,11 @@ run_row() {
   IFS=$'\t' read -r _ _ file line _ old new target status <<<"$row"
   if [ -z "$row" ] || [ ! -f "$file" ]; then
     echo "$id line-gone ${file:-row missing}"
+    return
+  fi
+  # A removed row stays in the table with its reason and is not run
+  if [[ "$status" == removed* ]]; then
+    echo "$id removed $file:$line"
     return
   fi
   copy=$out/$id
@@ -70,6 +76,8 @@ PYTHON
     result=crash
   fi
   [ "$result" = survived ] && [[ "$status" == waived* ]] && result=waived
+  # Proved equivalent by the formal target that the status names
+  [ "$result" = survived ] && [[ "$status" == equivalent* ]] && result=equivalent
   # A listed survivor is reported as a known issue and does not fail the run
   [ "$result" = survived ] && [[ "$status" == known* ]] && result=known-survivor
   echo "$id $result $file:$line $target"
@@ -85,11 +93,12 @@ for id in $rows; do
 done
 wait
 
-accepted=$(grep -cE ' (killed|waived|known-survivor) ' "$results")
-other=$(grep -vcE ' (killed|waived|known-survivor) ' "$results")
-for kind in killed survived timeout build-error crash line-gone waived known-survivor; do
+accepted=$(grep -cE ' (killed|waived|equivalent|removed|known-survivor) ' "$results")
+other=$(grep -vcE ' (killed|waived|equivalent|removed|known-survivor) ' "$results")
+for kind in killed survived timeout build-error crash line-gone waived equivalent removed \
+  known-survivor; do
   count=$(grep -c " $kind " "$results")
   [ "$count" -eq 0 ] || echo "mutants: $count $kind"
 done
-echo "mutants: $accepted passed (killed, waived or listed), $other failed"
+echo "mutants: $accepted passed (killed, waived, proved equivalent, removed or listed), $other failed"
 [ "$other" -eq 0 ]
