@@ -326,4 +326,56 @@ module tmk_lbuf_ring
   else $error("tmk_lbuf_ring: step changed while stalled");
 `endif
 
+  // Formal copies of the ring properties above, as immediate assertions
+`ifdef FORMAL
+  logic formal_read_q;
+  row_t formal_check_row;
+
+  assign formal_check_row = (rd_row_q + row_t'(Reach) > last_row_q) ? last_row_q :
+      rd_row_q + row_t'(Reach);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formal_read_q <= 1'b0;
+    end else begin
+      formal_read_q <= read;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Writer lead
+      if (active_q) begin
+        assert (lim_row_q == rd_row_q + row_t'(Lead));
+        assert ((wr_row_q < lim_row_q) || ((wr_row_q == lim_row_q) && (wr_col_q <= rd_col_q)) ||
+                ((wr_row_q == lim_row_q + 1'b1) && (wr_col_q == '0) && !real_step));
+      end
+
+      // Oldest row intact and every window row written
+      if (read) begin
+        assert ((wr_row_q + row_t'(Reach) < rd_row_q + row_t'(Banks)) ||
+                ((wr_row_q + row_t'(Reach) == rd_row_q + row_t'(Banks)) && (wr_col_q <= rd_col_q)));
+        assert ((wr_row_q > formal_check_row) ||
+                ((wr_row_q == formal_check_row) && (wr_col_q > rd_col_q)));
+      end
+
+      // Read spacing and bank ports
+      assert (!(formal_read_q && read));
+      assert (!(read && commit));
+
+      // Position bounds
+      if (active_q) begin
+        assert (rd_row_q <= last_row_q);
+        assert (in_row_q <= last_row_q + 1'b1);
+        assert (wr_row_q <= in_row_q);
+        assert (in_col_q <= last_col_q);
+        assert (wr_col_q <= last_col_q);
+      end
+      if (commit) begin
+        assert (wr_row_q <= last_row_q);
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -1,8 +1,8 @@
-# Line-buffer ring flow control: bounded SymbiYosys checks at a small size (depths in lbuf.sby)
+# Line-buffer ring at 3x5 pixels on 4 banks: unbounded proof and covers
 FORMAL_TESTS += formal-lbuf
 
 .PHONY: formal-lbuf
 formal-lbuf:
-	mkdir -p build/formal
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d ../../build/formal/lbuf_full lbuf.sby full
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d ../../build/formal/lbuf_bmc lbuf.sby bmc
+	@mkdir -p build/formal
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_prove lbuf.sby prove
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_cover lbuf.sby cover

@@ -1,22 +1,22 @@
-# Line-buffer ring at 3x5 pixels on 4 banks: bounded checks from reset
-# bmc: random input gaps and output stalls, depth 40 cycles
-# full: words always offered and steps always taken, depth 47 cycles, frame done by cycle 43
+# Line-buffer ring at 3x5 pixels on 4 banks, any sequence of frame starts,
+# aborts and resets: unbounded proof (abc pdr) and reachability covers
 [tasks]
-bmc
-full
+prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 40
-full: mode bmc
-full: depth 47
+prove: mode prove
+cover: mode cover
+cover: depth 96
+cover: skip 86
 
 [engines]
-smtbmc bitwuzla
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
-bmc: read_slang -DSYNTHESIS -DFORMAL tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
-full: read_slang -DSYNTHESIS -DFORMAL -DFULL_RATE tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+prove: read_slang -DSYNTHESIS -DFORMAL tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+cover: read_slang -DSYNTHESIS -DFORMAL -DCOVER_RUN tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
 prep -top tmk_lbuf_ring_proof
 memory_map
 opt -fast

@@ -5,16 +5,29 @@ module tmk_lbuf_ring_proof
     input logic clk_i,
     input logic rst_ni,
     input logic frame_start_i,
+    input logic frame_abort_i,
+    input logic epoch_i,
     input logic word_valid_i,
     input logic step_ready_i
 );
 
   localparam int unsigned Banks = 4;
   localparam int unsigned Reach = 1;
+  localparam int unsigned RowPad = 1;
+  localparam int unsigned FramePad = 2;
   localparam int unsigned Width = 3;
   localparam int unsigned Height = 5;
+  localparam int unsigned Period = 2;
   localparam int unsigned ColumnWidth = 2;
   localparam int unsigned RowBits = 3;
+  localparam int unsigned StepColumnBits = 3;
+  localparam int unsigned RowEnd = Width + RowPad - 1;
+  localparam int unsigned FrameEnd = Width + RowPad + FramePad - 1;
+
+  // A frame at full rate ends this many cycles after its start, and a ring
+  // offered words and ready for steps never goes this long without either
+  localparam int unsigned FrameCycles = 43;
+  localparam int unsigned StallCycles = 4;
 
   function automatic tmk_cfg_t proof_cfg();
     tmk_cfg_t cfg = TmkDefaultCfg;
@@ -24,35 +37,42 @@ module tmk_lbuf_ring_proof
 
   localparam tmk_cfg_t ProofCfg = proof_cfg();
 
+  // The epoch is a free bit taken at each frame start. A word left over from
+  // an older frame or an unwritten location can then carry either value, so a
+  // read that returns one fails the window check on some input sequence.
   typedef struct packed {
+    logic                   epoch;
     logic [RowBits-1:0]     row;
     logic [ColumnWidth-1:0] column;
   } tag_t;
 
-  // Phase for the reset and start constraints: reset, start, then run
-  logic [1:0] phase_q = 2'd0;
+  // Reset in the first cycle, anything after it
+  logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
-    if (phase_q != 2'd2) begin
-      phase_q <= phase_q + 1'b1;
-    end
+    first_q <= 1'b0;
   end
 
-  // Every word carries its own row and column, so a step that finds a wrong
-  // word in its window has read a column not yet written or already overwritten
+  // Word source in raster order
+  logic                   epoch_q;
   logic [    RowBits-1:0] in_row_q;
   logic [ColumnWidth-1:0] in_column_q;
   logic                   word_ready;
+  logic                   accept;
   tag_t                   word;
+
+  assign accept = word_valid_i && word_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      epoch_q     <= 1'b0;
       in_row_q    <= '0;
       in_column_q <= '0;
     end else if (frame_start_i) begin
+      epoch_q     <= epoch_i;
       in_row_q    <= '0;
       in_column_q <= '0;
-    end else if (word_valid_i && word_ready) begin
+    end else if (accept) begin
       if (in_column_q == ColumnWidth'(Width - 1)) begin
         in_column_q <= '0;
         in_row_q    <= in_row_q + 1'b1;
@@ -62,6 +82,7 @@ module tmk_lbuf_ring_proof
     end
   end
 
+  assign word.epoch  = epoch_q;
   assign word.row    = in_row_q;
   assign word.column = in_column_q;
 
@@ -72,22 +93,23 @@ module tmk_lbuf_ring_proof
   logic               step_pad;
   logic               step_last;
   logic               step_valid;
+  logic               step;
 
   tmk_lbuf_ring #(
       .Cfg     (ProofCfg),
       .Banks   (Banks),
       .Reach   (Reach),
-      .RowPad  (1),
-      .FramePad(2),
+      .RowPad  (RowPad),
+      .FramePad(FramePad),
       .word_t  (tag_t)
   ) u_ring (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .width_i      (coord_t'(Width)),
       .height_i     (coord_t'(Height)),
-      .period_i     (4'd2),
+      .period_i     (4'(Period)),
       .frame_start_i(frame_start_i),
-      .frame_abort_i(1'b0),
+      .frame_abort_i(frame_abort_i),
       .word_i       (word),
       .word_valid_i (word_valid_i),
       .word_ready_o (word_ready),
@@ -99,6 +121,46 @@ module tmk_lbuf_ring_proof
       .step_valid_o (step_valid),
       .step_ready_i (step_ready_i)
   );
+
+  assign step = step_valid && step_ready_i;
+
+  // Expected step sequence: every column of every row, the row pad after
+  // each row and the frame pad after the last one
+  logic                      running_q;
+  logic                      done_q;
+  logic [       RowBits-1:0] expect_row_q;
+  logic [StepColumnBits-1:0] expect_column_q;
+  logic                      expect_last;
+
+  assign expect_last = (expect_row_q == RowBits'(Height - 1)) &&
+      (expect_column_q == StepColumnBits'(FrameEnd));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q       <= 1'b0;
+      done_q          <= 1'b0;
+      expect_row_q    <= '0;
+      expect_column_q <= '0;
+    end else if (frame_abort_i) begin
+      running_q <= 1'b0;
+    end else if (frame_start_i) begin
+      running_q       <= 1'b1;
+      done_q          <= 1'b0;
+      expect_row_q    <= '0;
+      expect_column_q <= '0;
+    end else if (step) begin
+      if (expect_last) begin
+        running_q <= 1'b0;
+        done_q    <= 1'b1;
+      end else if ((expect_row_q != RowBits'(Height - 1)) &&
+                   (expect_column_q == StepColumnBits'(RowEnd))) begin
+        expect_column_q <= '0;
+        expect_row_q    <= expect_row_q + 1'b1;
+      end else begin
+        expect_column_q <= expect_column_q + 1'b1;
+      end
+    end
+  end
 
   // Window rows of the current step, clamped into the frame
   logic [2*Reach:0] window_ok;
@@ -117,84 +179,134 @@ module tmk_lbuf_ring_proof
       end
     end
 
+    assign want.epoch = epoch_q;
     assign want.row = RowBits'(row);
     assign want.column = ColumnWidth'(step_col);
     assign window_ok[j] = (rdata[row[1:0]] == want);
   end
 
-  // Steps seen, for the frame-end check
-  logic [5:0] steps_q;
-  logic       done_q;
+  // Cycles since the frame start, and whether every cycle since then offered
+  // a word and took a step
+  logic [5:0] run_q;
+  logic       full_rate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      steps_q <= '0;
-      done_q  <= 1'b0;
-    end else if (frame_start_i) begin
-      steps_q <= '0;
-      done_q  <= 1'b0;
-    end else if (step_valid && step_ready_i) begin
-      steps_q <= steps_q + 1'b1;
-      done_q  <= done_q || step_last;
+      run_q       <= '0;
+      full_rate_q <= 1'b0;
+    end else if (frame_start_i && !frame_abort_i) begin
+      run_q       <= '0;
+      full_rate_q <= word_valid_i && step_ready_i;
+    end else begin
+      run_q       <= (run_q == '1) ? run_q : run_q + 1'b1;
+      full_rate_q <= full_rate_q && word_valid_i && step_ready_i && !frame_abort_i;
+    end
+  end
+
+  // Cycles of a running frame that offered a word and a ready step but moved
+  // neither
+  logic [2:0] stuck_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stuck_q <= '0;
+    end else if (frame_start_i || frame_abort_i || !running_q || accept || step ||
+                 !word_valid_i || !step_ready_i) begin
+      stuck_q <= '0;
+    end else begin
+      stuck_q <= stuck_q + 1'b1;
+    end
+  end
+
+  // Frames for the covers: one ended after a restart that dropped data
+  logic [1:0] frames_q;
+  logic       restarted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frames_q    <= '0;
+      restarted_q <= 1'b0;
+    end else begin
+      if (running_q && step && expect_last && !frame_abort_i && !frame_start_i) begin
+        frames_q <= (frames_q == '1) ? frames_q : frames_q + 1'b1;
+      end
+      if ((frame_start_i || frame_abort_i) && running_q &&
+          ((in_row_q != '0) || (in_column_q != '0))) begin
+        restarted_q <= 1'b1;
+      end
     end
   end
 
 `ifdef FORMAL
-  // Reset in the first cycle, one frame start right after it
   always_comb begin
-    if (phase_q == 2'd0) begin
+    if (first_q) begin
       assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
     end
-    assume (frame_start_i == (phase_q == 2'd1));
   end
 
-`ifdef FULL_RATE
-  // Words always offered and steps always taken, so a short run reaches the frame end
   always_comb begin
+    if (rst_ni) begin
+      // No step outside a running frame, and every step in its place
+      if (step_valid) begin
+        assert (running_q);
+        assert (step_row == coord_t'(expect_row_q));
+        assert (step_col == coord_t'(expect_column_q));
+        assert (step_pad == (expect_column_q >= StepColumnBits'(Width)));
+        assert (step_last == expect_last);
+      end
+
+      // Every real step reads its whole window from its own rows and column
+      if (step_valid && !step_pad) begin
+        assert (&window_ok);
+      end
+
+      // No word is taken outside a running frame or beyond the frame
+      if (accept) begin
+        assert (running_q);
+        assert (in_row_q < RowBits'(Height));
+      end
+
+      // Progress bounds
+      if (full_rate_q && (run_q >= 6'(FrameCycles))) begin
+        assert (done_q);
+      end
+      assert (stuck_q < 3'(StallCycles));
+    end
+  end
+
+`ifdef COVER_RUN
+  // Covers take words and steps at full rate, so the frames fit the depth
+  always_comb begin
+    if (!first_q) begin
+      assume (rst_ni);
+    end
     assume (word_valid_i);
     assume (step_ready_i);
   end
 `endif
 
-  // Every real step reads its whole window from the right rows and column
+  // Two frames, the second after a frame start or abort that dropped data
   always_comb begin
-    if (rst_ni && step_valid && !step_pad) begin
-      assert (&window_ok);
+    if (rst_ni) begin
+      cover (frames_q == 2'd2);
+      cover (restarted_q && done_q && !running_q);
     end
   end
 
-  // Exactly one step per column, pad and phantom, the last one flagged
+`ifdef REACH_TWO_FRAMES
   always_comb begin
-    if (rst_ni && step_valid) begin
-      assert (step_last == (steps_q == 6'(Height * (Width + 1) + 1)));
-      assert (!done_q);
-    end
-  end
-
-`ifdef FULL_RATE
-  // At full rate the whole frame passes within FrameCycles of its start
-  localparam int unsigned FrameCycles = 43;
-
-  logic [6:0] run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= '0;
-    end else if (run_q != 7'h7f) begin
-      run_q <= run_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (run_q >= 7'(FrameCycles)) begin
-      assert (done_q);
+    if (rst_ni) begin
+      assert (frames_q != 2'd2);
     end
   end
 `endif
-
-  cover property (@(posedge clk_i) done_q);
+`ifdef REACH_RESTART
+  always_comb begin
+    if (rst_ni) begin
+      assert (!(restarted_q && done_q && !running_q));
+    end
+  end
+`endif
 `endif
 
 endmodule
