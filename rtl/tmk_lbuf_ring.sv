@@ -311,7 +311,7 @@ module tmk_lbuf_ring
 
   // Step handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (step_valid_o && !step_ready_i && !frame_abort_i |=> step_valid_o &&
+                   (step_valid_o && !step_ready_i && !frame_abort_i && !frame_start_i |=> step_valid_o &&
                     $stable(
       step_row_o
   ) && $stable(

@@ -4,26 +4,27 @@
 prove
 cover
 
+# The covers run at full rate and are checked only from step 86, because two
+# frames end at step 87 at the earliest and proving the earlier steps empty
+# would take most of the run
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 96
 cover: skip 86
+timeout 1500
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DFORMAL tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
-cover: read_slang -DSYNTHESIS -DFORMAL -DCOVER_RUN tmk_pkg.sv tmk_ram_sp.sv tmk_fifo.sv tmk_lbuf_ring.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+prove: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
+cover: read_slang -DSYNTHESIS -DFORMAL -DCOVER_RUN -y rtl rtl/tmk_pkg.sv tmk_lbuf_ring_proof.sv --top tmk_lbuf_ring_proof
 prep -top tmk_lbuf_ring_proof
 memory_map
 opt -fast
 
 [files]
-../../rtl/tmk_pkg.sv
-../../rtl/tmk_ram_sp.sv
-../../rtl/tmk_fifo.sv
-../../rtl/tmk_lbuf_ring.sv
+rtl ../../rtl
 tmk_lbuf_ring_proof.sv

@@ -46,12 +46,6 @@ module tmk_lbuf_ring_proof
     logic [ColumnWidth-1:0] column;
   } tag_t;
 
-  // Reset in the first cycle, anything after it
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
 
   // Word source in raster order
   logic                   epoch_q;
@@ -238,6 +232,13 @@ module tmk_lbuf_ring_proof
   end
 
 `ifdef FORMAL
+  // Reset in the first cycle, anything after it
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
@@ -293,20 +294,28 @@ module tmk_lbuf_ring_proof
     end
   end
 
-`ifdef REACH_TWO_FRAMES
-  always_comb begin
-    if (rst_ni) begin
-      assert (frames_q != 2'd2);
-    end
-  end
-`endif
-`ifdef REACH_RESTART
-  always_comb begin
-    if (rst_ni) begin
-      assert (!(restarted_q && done_q && !running_q));
-    end
-  end
-`endif
+`else
+  // The same checks as concurrent assertions for the Verilator run
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_valid |-> running_q && (step_row == coord_t'(expect_row_q)) &&
+                   (step_col == coord_t'(expect_column_q)) &&
+                   (step_pad == (expect_column_q >= StepColumnBits'(Width))) &&
+                   (step_last == expect_last))
+  else $error("tmk_lbuf_ring_proof: step out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid && !step_pad |-> &window_ok)
+  else $error("tmk_lbuf_ring_proof: window read a wrong word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept |-> running_q && (in_row_q < RowBits'(Height)))
+  else $error("tmk_lbuf_ring_proof: word taken outside the frame");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   full_rate_q && (run_q >= 6'(FrameCycles)) |-> done_q)
+  else $error("tmk_lbuf_ring_proof: frame at full rate too slow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stuck_q < 3'(StallCycles))
+  else $error("tmk_lbuf_ring_proof: no progress");
 `endif
 
 endmodule
