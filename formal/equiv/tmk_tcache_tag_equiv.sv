@@ -1,0 +1,184 @@
+// Miter of the left tile cache's tag stage against its m024 mutant at the
+// shipping configuration, instantiated as tmk_tcache does
+module tmk_tcache_tag_equiv
+  import tmk_pkg::*;
+#(
+    parameter  tmk_cfg_t    Cfg         = TmkDefaultCfg,
+    localparam int unsigned Banks       = 4,
+    localparam int unsigned Lines       = Cfg.CacheBytes / Cfg.LineBytes,
+    localparam int unsigned Ways        = Cfg.CacheWays,
+    localparam int unsigned SetsPerBank = Lines / (Banks * Ways),
+    localparam int unsigned SetWidth    = $clog2(SetsPerBank),
+    localparam int unsigned WayWidth    = $clog2(Ways),
+    localparam int unsigned LineWidth   = $clog2(Lines),
+    localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes),
+    localparam int unsigned ColWidth    = CoordWidth + 1 - OffsetWidth
+)  (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  flush_i,
+    input tmk_sample_t                           sample_i,
+    input logic                                  sample_valid_i,
+    input logic                                  entry_full_i,
+    input logic        [Banks-1:0]               miss_full_i,
+    input logic        [Banks-1:0]               release_valid_i,
+    input logic        [Banks-1:0][SetWidth-1:0] release_set_i,
+    input logic        [Banks-1:0][WayWidth-1:0] release_way_i,
+    input logic                                  fill_done_i,
+    input logic        [LineWidth-1:0]           fill_line_i
+);
+
+  // The entry and miss types of tmk_tcache
+  typedef struct packed {
+    logic                used;
+    logic [SetWidth-1:0] set;
+    logic [WayWidth-1:0] way;
+  } line_ref_t;
+
+  typedef struct packed {
+    line_ref_t [Banks-1:0]  line;
+    logic                   row0_odd;
+    logic                   row1_odd;
+    logic                   col0_odd;
+    logic                   col1_odd;
+    logic [OffsetWidth-1:0] offset0;
+    logic [OffsetWidth-1:0] offset1;
+    logic                   chroma;
+    logic [FracWidth-1:0]   frac_x;
+    logic [FracWidth-1:0]   frac_y;
+    logic                   outside;
+  } entry_t;
+
+  typedef struct packed {
+    logic [LineWidth-1:0] line;
+    logic                 plane;
+    coord_t               row;
+    logic [ColWidth-1:0]  col;
+  } miss_t;
+
+  typedef struct packed {
+    logic                  sample_pop;
+    entry_t                entry;
+    logic                  entry_push;
+    miss_t [Banks-1:0]     miss;
+    logic  [Banks-1:0]     miss_push;
+    logic  [Lines-1:0]     filled;
+  } outputs_t;
+
+  outputs_t original;
+  outputs_t mutant;
+
+  tmk_tcache_tag #(
+      .Cfg      (Cfg),
+      .Right    (1'b0),
+      .FifoDepth(Cfg.LeftFifoDepth),
+      .entry_t  (entry_t),
+      .miss_t   (miss_t)
+  ) u_original (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .sample_i       (sample_i),
+      .sample_valid_i (sample_valid_i),
+      .sample_pop_o   (original.sample_pop),
+      .entry_o        (original.entry),
+      .entry_push_o   (original.entry_push),
+      .entry_full_i   (entry_full_i),
+      .miss_o         (original.miss),
+      .miss_push_o    (original.miss_push),
+      .miss_full_i    (miss_full_i),
+      .release_valid_i(release_valid_i),
+      .release_set_i  (release_set_i),
+      .release_way_i  (release_way_i),
+      .fill_done_i    (fill_done_i),
+      .fill_line_i    (fill_line_i),
+      .filled_o       (original.filled)
+  );
+
+  tmk_tcache_tag_mutant #(
+      .Cfg      (Cfg),
+      .Right    (1'b0),
+      .FifoDepth(Cfg.LeftFifoDepth),
+      .entry_t  (entry_t),
+      .miss_t   (miss_t)
+  ) u_mutant (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .sample_i       (sample_i),
+      .sample_valid_i (sample_valid_i),
+      .sample_pop_o   (mutant.sample_pop),
+      .entry_o        (mutant.entry),
+      .entry_push_o   (mutant.entry_push),
+      .entry_full_i   (entry_full_i),
+      .miss_o         (mutant.miss),
+      .miss_push_o    (mutant.miss_push),
+      .miss_full_i    (miss_full_i),
+      .release_valid_i(release_valid_i),
+      .release_set_i  (release_set_i),
+      .release_way_i  (release_way_i),
+      .fill_done_i    (fill_done_i),
+      .fill_line_i    (fill_line_i),
+      .filled_o       (mutant.filled)
+  );
+
+  // Reset in the first cycle, any input after it
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Induction invariant: the control registers agree, a tag agrees while its
+  // line is valid and the lookup registers agree while they hold a sample.
+  // Tags and lookup registers have no reset, so the copies start apart.
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_original.valid_q == u_mutant.valid_q);
+      assert (u_original.pending_q == u_mutant.pending_q);
+      assert (u_original.ref_q == u_mutant.ref_q);
+      assert (u_original.rotate_q == u_mutant.rotate_q);
+      assert (u_original.lookup_valid_q == u_mutant.lookup_valid_q);
+      if (u_original.lookup_valid_q) begin
+        assert (u_original.lookup_key_q == u_mutant.lookup_key_q);
+        assert (u_original.lookup_set_q == u_mutant.lookup_set_q);
+        assert (u_original.lookup_used_q == u_mutant.lookup_used_q);
+        assert (u_original.lookup_entry_q == u_mutant.lookup_entry_q);
+      end
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned s = 0; s < SetsPerBank; s++) begin
+          for (int unsigned w = 0; w < Ways; w++) begin
+            if (u_original.valid_q[b][s][w]) begin
+              assert (u_original.tag_q[b][s][w] == u_mutant.tag_q[b][s][w]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Outputs, each payload in the cycles its push or pop defines it
+  always_comb begin
+    if (rst_ni) begin
+      assert (original.sample_pop == mutant.sample_pop);
+      assert (original.entry_push == mutant.entry_push);
+      if (original.entry_push) begin
+        assert (original.entry == mutant.entry);
+      end
+      assert (original.miss_push == mutant.miss_push);
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (original.miss_push[b]) begin
+          assert (original.miss[b] == mutant.miss[b]);
+        end
+      end
+      assert (original.filled == mutant.filled);
+    end
+  end
+
+endmodule
