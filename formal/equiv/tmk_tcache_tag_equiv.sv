@@ -1,19 +1,19 @@
-// Miter of the left tile cache's tag stage against its m024 mutant at the
-// shipping configuration, instantiated as tmk_tcache does
+// Miter of the left tile cache's tag stage against its m024 mutant, instantiated
+// as tmk_tcache does, at the shipping cache size unless CacheBytes is set
 module tmk_tcache_tag_equiv
   import tmk_pkg::*;
 #(
-    parameter  tmk_cfg_t    Cfg         = TmkDefaultCfg,
+    parameter  int unsigned CacheBytes  = TmkDefaultCfg.CacheBytes,
     localparam int unsigned Banks       = 4,
-    localparam int unsigned Lines       = Cfg.CacheBytes / Cfg.LineBytes,
-    localparam int unsigned Ways        = Cfg.CacheWays,
+    localparam int unsigned Lines       = CacheBytes / TmkDefaultCfg.LineBytes,
+    localparam int unsigned Ways        = TmkDefaultCfg.CacheWays,
     localparam int unsigned SetsPerBank = Lines / (Banks * Ways),
     localparam int unsigned SetWidth    = $clog2(SetsPerBank),
     localparam int unsigned WayWidth    = $clog2(Ways),
     localparam int unsigned LineWidth   = $clog2(Lines),
-    localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes),
+    localparam int unsigned OffsetWidth = $clog2(TmkDefaultCfg.LineBytes),
     localparam int unsigned ColWidth    = CoordWidth + 1 - OffsetWidth
-)  (
+) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic                                  flush_i,
@@ -27,6 +27,14 @@ module tmk_tcache_tag_equiv
     input logic                                  fill_done_i,
     input logic        [LineWidth-1:0]           fill_line_i
 );
+
+  function automatic tmk_cfg_t equiv_cfg();
+    tmk_cfg_t cfg = TmkDefaultCfg;
+    cfg.CacheBytes = CacheBytes;
+    return cfg;
+  endfunction
+
+  localparam tmk_cfg_t Cfg = equiv_cfg();
 
   // The entry and miss types of tmk_tcache
   typedef struct packed {
