@@ -14,18 +14,18 @@ module tmk_tcache_tag_equiv
     localparam int unsigned OffsetWidth = $clog2(TmkDefaultCfg.LineBytes),
     localparam int unsigned ColWidth    = CoordWidth + 1 - OffsetWidth
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  flush_i,
-    input tmk_sample_t                           sample_i,
-    input logic                                  sample_valid_i,
-    input logic                                  entry_full_i,
-    input logic        [Banks-1:0]               miss_full_i,
-    input logic        [Banks-1:0]               release_valid_i,
-    input logic        [Banks-1:0][SetWidth-1:0] release_set_i,
-    input logic        [Banks-1:0][WayWidth-1:0] release_way_i,
-    input logic                                  fill_done_i,
-    input logic        [LineWidth-1:0]           fill_line_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      flush_i,
+    input tmk_sample_t                               sample_i,
+    input logic                                      sample_valid_i,
+    input logic                                      entry_full_i,
+    input logic        [    Banks-1:0]               miss_full_i,
+    input logic        [    Banks-1:0]               release_valid_i,
+    input logic        [    Banks-1:0][SetWidth-1:0] release_set_i,
+    input logic        [    Banks-1:0][WayWidth-1:0] release_way_i,
+    input logic                                      fill_done_i,
+    input logic        [LineWidth-1:0]               fill_line_i
 );
 
   function automatic tmk_cfg_t equiv_cfg();
@@ -65,12 +65,12 @@ module tmk_tcache_tag_equiv
   } miss_t;
 
   typedef struct packed {
-    logic                  sample_pop;
-    entry_t                entry;
-    logic                  entry_push;
-    miss_t [Banks-1:0]     miss;
-    logic  [Banks-1:0]     miss_push;
-    logic  [Lines-1:0]     filled;
+    logic              sample_pop;
+    entry_t            entry;
+    logic              entry_push;
+    miss_t [Banks-1:0] miss;
+    logic [Banks-1:0]  miss_push;
+    logic [Lines-1:0]  filled;
   } outputs_t;
 
   outputs_t original;

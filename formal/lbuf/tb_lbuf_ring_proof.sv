@@ -43,7 +43,11 @@ module tb_lbuf_ring_proof;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      frame_start <= ($urandom_range(0, 99) == 0) || (!u_proof.running_q && $urandom_range(0, 7) == 0);
+      frame_start <= ($urandom_range(
+          0, 99
+      ) == 0) || (!u_proof.running_q && $urandom_range(
+          0, 7
+      ) == 0);
       frame_abort <= ($urandom_range(0, 299) == 0);
       epoch <= 1'($urandom);
       if (full_rate_left != 0) begin
