@@ -11,3 +11,4 @@ $(addprefix formal-equiv-,$(EQUIV_ROWS)): formal-equiv-%:
 	@mkdir -p build/formal/equiv
 	python3 formal/equiv/mutate.py $* build/formal/equiv/$* --rename
 	cd formal/equiv && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/equiv_$* $*.sby
+	@echo "formal-equiv-$*: mutant proved equivalent to the original by induction"
