@@ -502,6 +502,66 @@ build.
      - port
      - ``regs_overrun_pending``
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on small configurations of the two blocks where
+ordering and ownership matter most, and on the mutant table rows that survive
+their tests. Every proof is unbounded. A proof that ends undecided or runs past
+its time limit fails the target. Each target also runs alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Design and size
+     - Engine
+     - What is proved
+   * - ``formal-rd``
+     - ``tmk_rd`` with four read IDs
+     - abc pdr, and smtbmc covers to depth 16
+     - The AR and R rules of the read tracker in ``formal/rd``
+   * - ``formal-lbuf-prove``
+     - ``tmk_lbuf_ring`` at 3 by 5 pixels on 4 banks, window reach 1, row pad 1,
+       frame pad 2, pixel period 2
+     - abc pdr
+     - Any sequence of resets, frame starts, aborts, input gaps and output
+       stalls. Every step comes in raster order with the right row, column, pad
+       and last flag, and none comes outside a frame. Every real step reads
+       each row of its window from the current frame at its own column. No word
+       is taken outside a frame. A frame offered words and steps in every cycle
+       ends within 43 cycles of its start, and a running frame offered both never
+       goes 4 cycles without taking a word or a step. The ring's own invariants
+       (writer lead, no overwritten or unwritten row read, read spacing, one
+       bank access a cycle, positions inside the frame) are proved too.
+   * - ``formal-lbuf-cover``
+     - the same, with words and steps at full rate
+     - smtbmc, steps 86 to 96
+     - Two whole frames, a whole frame after a frame start that dropped words
+       already in the ring, and a whole frame after an abort that did
+   * - ``formal-equiv-m022``, ``formal-equiv-m024``
+     - ``tmk_rd`` at the shipping configuration, and the left
+       ``tmk_tcache_tag`` at a 2 KB cache with the shipping 4 ways (the
+       induction at 16 KB did not finish in 20 minutes)
+     - smtbmc k-induction
+     - The mutant equals the original on every output from reset, where a
+       payload is compared only in the cycles its valid or push defines it.
+       The induction invariant states that every register of the two copies
+       agrees, and that a register without reset agrees once it has been loaded.
+
+Each word written into the ring carries its row, its column and an epoch bit
+that is a free input at each frame start. A location that was never written in
+the current frame can therefore hold either epoch, and a read that returns it
+fails the window check on some input sequence.
+
+The ring's properties are written twice in ``rtl/tmk_lbuf_ring.sv``, as
+concurrent assertions that run in ``unit-lbuf`` and every top-level test, and
+as immediate assertions in its ``FORMAL`` block for Yosys. The step order,
+window data and progress checks of the proof harness are also written as
+concurrent assertions, which ``formal-lbuf-sim`` runs in Verilator for 200,000
+cycles of random resets, frame starts, aborts and stalls. In simulation
+``unit-lbuf`` checks the same steps and data against its behavioural model.
+
 Not covered
 ===========
 

@@ -212,21 +212,29 @@ module tmk_lbuf_ring_proof
     end
   end
 
-  // Frames for the covers: one ended after a restart that dropped data
+  // Frames for the covers: whole frames, and whether a frame start or an
+  // abort dropped words already taken
   logic [1:0] frames_q;
-  logic       restarted_q;
+  logic       holds_data;
+  logic       started_over_q;
+  logic       aborted_q;
+
+  assign holds_data = running_q && ((in_row_q != '0) || (in_column_q != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frames_q    <= '0;
-      restarted_q <= 1'b0;
+      frames_q       <= '0;
+      started_over_q <= 1'b0;
+      aborted_q      <= 1'b0;
     end else begin
       if (running_q && step && expect_last && !frame_abort_i && !frame_start_i) begin
         frames_q <= (frames_q == '1) ? frames_q : frames_q + 1'b1;
       end
-      if ((frame_start_i || frame_abort_i) && running_q &&
-          ((in_row_q != '0) || (in_column_q != '0))) begin
-        restarted_q <= 1'b1;
+      if (frame_start_i && !frame_abort_i && holds_data) begin
+        started_over_q <= 1'b1;
+      end
+      if (frame_abort_i && holds_data) begin
+        aborted_q <= 1'b1;
       end
     end
   end
@@ -286,11 +294,13 @@ module tmk_lbuf_ring_proof
   end
 `endif
 
-  // Two frames, the second after a frame start or abort that dropped data
+  // Two frames, and a whole frame after a frame start or an abort that
+  // dropped data
   always_comb begin
     if (rst_ni) begin
       cover (frames_q == 2'd2);
-      cover (restarted_q && done_q && !running_q);
+      cover (started_over_q && done_q);
+      cover (aborted_q && done_q);
     end
   end
 
