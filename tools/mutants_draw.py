@@ -6,9 +6,12 @@ data paths, by shuf with a random source made from a fixed seed. Each line
 then gets one fault from a fixed list of operators.
 
 Verification code is never offered: assertion statements, the bodies of
-`ifndef SYNTHESIS and `ifdef FORMAL blocks, and any line whose assigned
-signals are read only there, because no test of the product can see a fault
-in them.
+`ifndef SYNTHESIS and `ifdef FORMAL blocks, elaboration checks (generate
+blocks named gen_*check), and any line whose assigned signals are read only
+there, because no test of the product can see a fault in them.
+
+A module shared by several units, such as tmk_fifo.sv, is drawn with the unit
+that SHARED or --shared gives it, and its rows run that unit's test.
 """
 import argparse
 import pathlib
@@ -18,6 +21,12 @@ import subprocess
 import sys
 
 UNITS = ["regs", "rd", "mesh", "tcache", "remap", "lbuf", "cwgt", "vagg", "hagg", "sel", "post"]
+# tmk_credit_fifo.sv goes with vagg, whose only row was drawn before the file existed, so
+# that no earlier draw changes. An empty unit in --shared leaves a file out.
+SHARED = {"tmk_fifo.sv": "sel", "tmk_credit_fifo.sv": "vagg"}
+# Units without a testbench of their own and the unit test that covers them
+COVERED_BY = {"rd": "unit-tcache", "cwgt": "unit-lbuf", "vagg": "unit-agg", "hagg": "unit-agg"}
+MAKEFILES = ["Makefile", "dv/unit/*/unit.mk"]
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 CONTROL_WORDS = re.compile(
@@ -25,6 +34,8 @@ CONTROL_WORDS = re.compile(
     r"empty|last|first|stall|grant|count|error|irq|_en\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
                   r"typedef|function|endfunction|for\b|else\s*\$|\$)|rst_ni|\|->|\|=>|->")
+# Generate block of an elaboration check, whose condition may span lines
+CHECK_BLOCK = re.compile(r"\bbegin\s*:\s*gen_\w*check")
 DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t)\b[^=]*;")
 PROPERTY = re.compile(r"\b(assert|assume|cover|property)\b")
 ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\.\[\]:+\-\s']*?\s(<=|=)\s")
@@ -115,7 +126,28 @@ def verification_lines(lines):
         flags.append(in_property or any(stack))
         if in_property:
             in_property = not strip_comment(text).rstrip().endswith(";")
+    for index, text in enumerate(lines):
+        if CHECK_BLOCK.search(strip_comment(text)):
+            flag_check_block(lines, flags, index)
     return flags
+
+
+def flag_check_block(lines, flags, index):
+    """Flag an elaboration check: its condition lines, its begin line and its body."""
+    start = index
+    while (start > 0 and not re.match(r"^\s*(if|for)\b", lines[start])
+           and not re.search(r"(;|\bbegin|\bend)\s*$", strip_comment(lines[start - 1]).rstrip())):
+        start -= 1
+    depth = 0
+    position = start
+    while position < len(lines):
+        flags[position] = True
+        text = strip_comment(lines[position])
+        for token in re.findall(r"\b(begin|end)\b", text):
+            depth += 1 if token == "begin" else -1
+        position += 1
+        if position > index and depth <= 0:
+            break
 
 
 def assigned_signals(lines, index):
@@ -177,6 +209,8 @@ def product_reads(lines, verification):
 
 
 def unit_of(path):
+    if path.name in SHARED:
+        return SHARED[path.name] or None
     name = path.stem[len("tmk_"):]
     for unit in sorted(UNITS, key=len, reverse=True):
         if name == unit or name.startswith(unit + "_"):
@@ -205,11 +239,16 @@ def shuf(lines, count, seed, work):
 
 
 def default_test(unit):
+    """unit-<unit> if a makefile has that target, written out or made by tmk_unit."""
     target = f"unit-{unit}"
-    for makefile in pathlib.Path("dv/unit").glob("*/unit.mk"):
-        if re.search(rf"^{re.escape(target)}\s*:", makefile.read_text(), re.MULTILINE):
-            return target
-    return "test"
+    rule = re.compile(rf"^{re.escape(target)}\s*:", re.MULTILINE)
+    template = re.compile(rf"\$\(call\s+tmk_unit\s*,\s*{re.escape(unit)}\s*,")
+    for pattern in MAKEFILES:
+        for makefile in sorted(pathlib.Path(".").glob(pattern)):
+            text = makefile.read_text()
+            if rule.search(text) or template.search(text):
+                return target
+    return COVERED_BY.get(unit, "test")
 
 
 def main():
@@ -218,15 +257,31 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units")
     parser.add_argument("--test", action="append", default=[],
-                        help="unit=make-target, default unit-<unit> or test")
+                        help="unit=make-target, default unit-<unit>, the unit test that "
+                        "covers the unit, or test")
     parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
                         help="draw half and half, or only one kind for a replacement row")
     parser.add_argument("--first-id", type=int, default=0,
                         help="id of the first new row, default one past the table's last")
+    parser.add_argument("--files", default="",
+                        help="comma-separated RTL files to draw from, default every file")
+    parser.add_argument("--control", type=int, default=None,
+                        help="control rows of the count, overrides --kind")
+    parser.add_argument("--shared", action="append", default=[],
+                        help="file=unit for a module shared by several units, or file= to "
+                        "leave it out, added to "
+                        + ", ".join(f"{name}={unit}" for name, unit in SHARED.items()))
     arguments = parser.parse_args()
 
     units = arguments.units.split(",")
     tests = dict(item.split("=", 1) for item in arguments.test)
+    for item in arguments.shared:
+        name, unit = item.split("=", 1)
+        SHARED[pathlib.Path(name).name] = unit
+    files = ({str(pathlib.Path(name)) for name in arguments.files.split(",")}
+             if arguments.files else None)
+    if files and not all(pathlib.Path(name).is_file() for name in files):
+        sys.exit(f"mutants_draw: no such file in {arguments.files}")
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
 
@@ -234,7 +289,7 @@ def main():
     candidates = {"control": [], "data": []}
     for path in sorted(pathlib.Path("rtl").glob("tmk_*.sv")):
         unit = unit_of(path)
-        if unit not in units:
+        if unit not in units or (files is not None and str(path) not in files):
             continue
         lines = path.read_text().splitlines()
         verification = verification_lines(lines)
@@ -257,6 +312,8 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     control_count = {"both": arguments.count // 2, "control": arguments.count,
                      "data": 0}[arguments.kind]
+    if arguments.control is not None:
+        control_count = min(arguments.control, arguments.count)
     drawn = [("control", line) for line in
              shuf(candidates["control"], control_count, arguments.seed, work)]
     drawn += [("data", line) for line in
