@@ -104,7 +104,7 @@ module tmk_mesh_fetch_equiv
   end
 
   // Before the first frame start the counts keep their reset values, and the
-  // 6-bit row length of a width from 1970 to 2032 wraps to 0 or 63, so the
+  // 6-bit row length of a width from 1970 to 2033 wraps to 63 or 0, so the
   // mutant would show another buffer_full_o. The width register accepts such
   // values, but the specification limits the width to 1280 and the column
   // stage reads buffer_full_o only in a frame, so the width is held to the
