@@ -208,6 +208,7 @@ module tmk_regs
   logic                                        pending_q;
   logic                                        done_seen_q;
   logic                                        frame_start_q;
+  logic                                        frame_abort_q;
   word_t                                       seq_q;
   word_t                                       frame_seq_q;
   logic           [      CauseWidth-1:0]       cause_q;
@@ -356,6 +357,7 @@ module tmk_regs
       pending_q     <= 1'b0;
       done_seen_q   <= 1'b0;
       frame_start_q <= 1'b0;
+      frame_abort_q <= 1'b0;
       seq_q         <= '0;
       frame_seq_q   <= '0;
       cause_q       <= '0;
@@ -395,13 +397,15 @@ module tmk_regs
             state_q <= StIdle;
           end else if (error_cause != '0 || abort_command) begin
             state_q <= StAbort;
+            frame_abort_q <= 1'b1;
             cause_q <= cause_q | error_cause | (abort_command ? CauseWidth'(1) << CauseAbort : '0);
           end
         end
         StAbort: begin
           cause_q <= cause_q | error_cause;
           if (frame_end) begin
-            state_q <= StIdle;
+            state_q       <= StIdle;
+            frame_abort_q <= 1'b0;
           end
         end
         default: begin
@@ -571,7 +575,7 @@ module tmk_regs
 
   assign cfg_o             = shadow_q;
   assign frame_start_o     = frame_start_q;
-  assign frame_abort_o     = state_q == StAbort;
+  assign frame_abort_o     = frame_abort_q;
   assign irq_o             = irq_q;
 
   // Assertions
@@ -604,6 +608,10 @@ module tmk_regs
       state_q
   ) == StIdle)
   else $error("tmk_regs: frame start outside a launch");
+
+  // The abort reaches every unit, so it leaves from its own flop
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_abort_o == (state_q == StAbort))
+  else $error("tmk_regs: abort output out of step with the sequencer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_o |=> !frame_start_o)
   else $error("tmk_regs: frame start longer than one cycle");
