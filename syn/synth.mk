@@ -3,19 +3,66 @@
 UNIT ?= tmk_top
 SYNTH_DIR = $(BUILD)/synth/$(UNIT)
 SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap7/fakeram7_bb.sv)
+# The whole design is mapped unit by unit and lane by lane in separate runs,
+# SYNTH_JOBS at a time, and the netlists are linked under the top for timing.
+# One run of the whole design needs more memory than a shared machine has.
+SYNTH_SPLIT ?= $(if $(filter tmk_top,$(UNIT)),1,0)
+SYNTH_JOBS ?= 4
 # OpenSTA inside openroad, which buffers the netlist before timing it. Plain
 # sta (SYNTH_STA=sta) times the unbuffered netlist, where a flop driving
 # thousands of pins shows tens of nanoseconds.
 SYNTH_STA ?= openroad -threads 1
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
   SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)"
+SYNTH_TIME = /usr/bin/time -v
 
-.PHONY: synth
-synth:
+.PHONY: synth synth-netlist synth-timing
+
+synth: synth-netlist
+	@$(MAKE) --no-print-directory synth-timing UNIT=$(UNIT)
+
+synth-netlist:
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/netlist.v
-	@$(SYNTH_ENV) yosys -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
+	@rm -rf $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/netlist.v $(SYNTH_DIR)/*.time \
+	  $(SYNTH_DIR)/reused.txt
+	@[ -n "$(SYNTH_ONLY)" ] && [ -f $(SYNTH_DIR)/parts.txt ] && mv $(SYNTH_DIR)/parts.txt $(SYNTH_DIR)/parts.old \
+	  || rm -rf $(SYNTH_DIR)/part $(SYNTH_DIR)/parts.txt $(SYNTH_DIR)/parts.old
+	@date +%s > $(SYNTH_DIR)/start
+ifeq ($(SYNTH_SPLIT),1)
+	@$(SYNTH_ENV) SYNTH_MODE=list yosys -q -l $(SYNTH_DIR)/list.log -c syn/synth.tcl > /dev/null 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/list.log; echo "synth: FAIL $(UNIT) (yosys list)"; exit 1; }
+	@echo "synth: $(UNIT) in $$(wc -l < $(SYNTH_DIR)/parts.txt) parts, $(SYNTH_JOBS) at a time"
+	@# With SYNTH_ONLY=<regex>, a part whose name does not match keeps the netlist of
+	@# the previous run, and reused.txt lists it for the report
+	@touch $(SYNTH_DIR)/reused.txt; for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
+	  name=$$(sed -n $${part}p $(SYNTH_DIR)/parts.txt); \
+	  if [ -n "$(SYNTH_ONLY)" ] && ! echo "$$name" | grep -qE '$(SYNTH_ONLY)' \
+	    && [ -f $(SYNTH_DIR)/part/$$part/netlist.v ] \
+	    && [ "$$(sed -n $${part}p $(SYNTH_DIR)/parts.old)" = "$$name" ]; then \
+	    echo "$$name" >> $(SYNTH_DIR)/reused.txt; else echo $$part; fi; \
+	  done > $(SYNTH_DIR)/todo.txt
+	@xargs -a $(SYNTH_DIR)/todo.txt -P $(SYNTH_JOBS) -I{} sh -c '\
+	  dir=$(SYNTH_DIR)/part/{}; rm -rf $$dir; mkdir -p $$dir; \
+	  $(SYNTH_ENV) SYNTH_MODE=part SYNTH_OUT=$$dir SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
+	  $(SYNTH_TIME) -o $$dir/yosys.time yosys -q -l $$dir/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
+	  || { tail -20 $$dir/yosys.log; echo "synth: FAIL part {} (yosys)"; exit 255; }'
+	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
+	  cat $(SYNTH_DIR)/part/$$part/netlist.v || exit 1; done > $(SYNTH_DIR)/netlist.v
+else
+	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/yosys.time yosys -q -l $(SYNTH_DIR)/yosys.log \
+	  -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/yosys.log; echo "synth: FAIL $(UNIT) (yosys)"; exit 1; }
-	@$(SYNTH_ENV) $(SYNTH_STA) -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/timing.rpt 2>&1 \
-	  || { tail -20 $(SYNTH_DIR)/timing.rpt; echo "synth: FAIL $(UNIT) (timing)"; exit 1; }
-	@python3 tools/synth_report.py $(UNIT) $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt
+endif
+
+# The buffered timing under openroad and the port analysis under plain sta
+# run side by side
+synth-timing:
+	@rm -f $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/ports.rpt $(SYNTH_DIR)/sta.time $(SYNTH_DIR)/ports.time
+	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/sta.time $(SYNTH_STA) -no_splash -exit syn/sta.tcl \
+	  > $(SYNTH_DIR)/timing.rpt 2>&1 & paths=$$!; \
+	  $(SYNTH_ENV) SYNTH_STA_MODE=ports $(SYNTH_TIME) -o $(SYNTH_DIR)/ports.time sta -no_splash -exit \
+	  syn/sta.tcl > $(SYNTH_DIR)/ports.rpt 2>&1 & ports=$$!; \
+	  wait $$paths || { tail -20 $(SYNTH_DIR)/timing.rpt; echo "synth: FAIL $(UNIT) (timing)"; exit 1; }; \
+	  wait $$ports || { tail -20 $(SYNTH_DIR)/ports.rpt; echo "synth: FAIL $(UNIT) (ports)"; exit 1; }
+	@echo "synth: wall clock $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start) )) s" > $(SYNTH_DIR)/wall.txt
+	@python3 tools/synth_report.py $(UNIT) $(SYNTH_DIR)

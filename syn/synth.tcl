@@ -1,8 +1,26 @@
 # Gate-level synthesis against the ASAP7 slow corner, run by make synth
+#
+# SYNTH_MODE selects what one run does: whole maps SYNTH_TOP in one run,
+# list writes the modules that a split run maps one by one, and part maps one
+# of them with the modules below it left as black boxes.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 set lib_dir $::env(SYNTH_LIB_DIR)
 set fakerams $::env(SYNTH_FAKERAMS)
+set mode [expr {[info exists ::env(SYNTH_MODE)] ? $::env(SYNTH_MODE) : "whole"}]
+
+# Unit boundaries, and the aggregation lanes, stay for per-unit figures
+set units {tmk_regs tmk_rd tmk_mesh tmk_tcache tmk_remap tmk_lbuf tmk_cwgt tmk_vagg tmk_hagg
+  tmk_sel tmk_post}
+set lanes {tmk_vagg_lane tmk_hagg_lane}
+
+proc patterns {names} {
+  set result {}
+  foreach name $names {
+    lappend result "$name\$*"
+  }
+  return $result
+}
 
 set cell_libs {}
 foreach group {AO INVBUF OA SIMPLE} {
@@ -29,12 +47,47 @@ yosys read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --empty-blackboxe
   --keep-hierarchy -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top $top
 yosys hierarchy -check -top $top
 
-# Keep the unit boundaries, and the aggregation lanes, for per-unit figures
-foreach unit {tmk_regs tmk_rd tmk_mesh tmk_tcache tmk_remap tmk_lbuf tmk_cwgt tmk_vagg
-  tmk_vagg_lane tmk_hagg tmk_hagg_lane tmk_sel tmk_post} {
+# Modules of a split run: the top, then the units, then the lanes
+if {$mode eq "list"} {
+  yosys tee -q -o $out/parts.txt select -list-mod {*}[patterns [concat $units $lanes]]
+  set handle [open $out/parts.txt]
+  set names [lsearch -all -inline -not -regexp [split [read $handle] "\n"] {^$|^Warning}]
+  close $handle
+  set handle [open $out/parts.txt w]
+  puts $handle $top
+  foreach group [list $units $lanes] {
+    foreach name $names {
+      if {[lsearch -exact $group [lindex [split $name \$] 0]] >= 0} {
+        puts $handle $name
+      }
+    }
+  }
+  close $handle
+  exit 0
+}
+
+foreach unit [concat $units $lanes] {
   yosys setattr -mod -set keep_hierarchy 1 "$unit\$*"
 }
 yosys setattr -mod -set keep_hierarchy 1 $top
+
+# One part: its subtree, with the next level of parts as black boxes
+if {$mode eq "part"} {
+  set part $::env(SYNTH_PART)
+  yosys hierarchy -top $part
+  set class [lindex [split $part \$] 0]
+  if {$part eq $top} {
+    set below [concat $units $lanes]
+  } elseif {[lsearch -exact $units $class] >= 0} {
+    set below $lanes
+  } else {
+    set below {}
+  }
+  foreach name $below {
+    yosys blackbox "$name\$*"
+  }
+  set top $part
+}
 
 yosys synth -top $top -flatten -noabc
 yosys opt -purge
@@ -55,7 +108,11 @@ yosys abc -D 2500 -script $abc_script {*}$liberty_args {*}$dont_use
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
-yosys splitnets -ports
+# Ports of a part stay buses, as the black boxes that stand for it in the
+# part above have them
+if {$mode ne "part" || $top eq $::env(SYNTH_TOP)} {
+  yosys splitnets -ports
+}
 yosys opt_clean -purge
 yosys check -assert
 
