@@ -5,7 +5,8 @@ Temuka-SDE design
 This document describes how the units of Temuka-SDE fit together: the streams
 between them, their order and the rules that every unit keeps. The behaviour at
 the ports is in the interface specification. The structs named here are in
-``tmk_pkg``, and ``tmk_top`` only instantiates and wires the units.
+``tmk_pkg``. ``tmk_top`` instantiates and wires the units and holds the skid
+buffers between some of them.
 
 Units and streams
 =================
@@ -112,7 +113,8 @@ Frame control
 =============
 
 ``tmk_regs`` drives the shadow configuration ``cfg``, the one-cycle
-``frame_start`` pulse and the ``frame_abort`` level. The shadow takes its new
+``frame_start`` pulse and the ``frame_abort`` level, each from its own flops.
+The shadow takes its new
 value at the clock edge that raises ``frame_start`` and holds until the next
 one, so ``cfg`` is stable for a whole frame. A configuration that fails a check
 never produces ``frame_start``.
@@ -130,6 +132,25 @@ accept beats at any time, also while aborting.
 ``rd_idle`` high, and an aborting frame once ``rd_idle`` and ``wr_idle`` are
 both high. ``tmk_rd`` and ``tmk_post`` report AXI errors as one-cycle events in
 ``tmk_err_t``, and the units report counter increments in ``tmk_count_t``.
+
+Skid buffers
+============
+
+Several units pass a handshake from an input to an output in the same cycle.
+The ready of ``tmk_vagg`` follows its flush, ``tmk_cwgt`` passes the ready of
+its column packets on to the aggregation columns of ``tmk_lbuf``, a read client
+lowers its request valid on its flush, and ``tmk_rd`` grants a request from the
+valids of all clients. Two such units in a row make one combinational path
+through both, which the timing run of a single unit never sees. ``tmk_top``
+therefore places a ``tmk_skid`` on the column packets from ``tmk_cwgt`` to
+``tmk_vagg`` and on the request stream of each read client.
+
+A skid buffer drives valid, payload and ready from flops, takes a word in every
+cycle and adds one cycle of latency. It is emptied by the same signal as the
+units it joins: ``frame_start`` or ``frame_abort`` for the column packets, and
+``frame_abort`` alone for the read requests, because ``tmk_rd`` does not clear
+on a frame start. In the first cycle of ``frame_abort`` its valid may still be
+high, which the consumer ignores as it does every input while it flushes.
 
 Read manager clients
 ====================

@@ -37,8 +37,12 @@ module tmk_top
   logic                            rd_burst;
   logic                            wr_burst;
   logic                            invalid_pixel;
+  logic                            unit_flush;
 
-  // Read clients
+  // Read clients, and their requests after the skid buffers
+  tmk_rd_req_t     [RdClients-1:0] client_req;
+  logic            [RdClients-1:0] client_req_valid;
+  logic            [RdClients-1:0] client_req_ready;
   tmk_rd_req_t     [RdClients-1:0] rd_req;
   logic            [RdClients-1:0] rd_req_valid;
   logic            [RdClients-1:0] rd_req_ready;
@@ -74,6 +78,9 @@ module tmk_top
   logic                            agg_col_ready;
 
   // Aggregation and selection streams
+  tmk_col_pkt_t                    cwgt_pkt;
+  logic                            cwgt_pkt_valid;
+  logic                            cwgt_pkt_ready;
   tmk_col_pkt_t                    col_pkt;
   logic                            col_pkt_valid;
   logic                            col_pkt_ready;
@@ -126,6 +133,28 @@ module tmk_top
       .irq_o        (irq_o)
   );
 
+  assign unit_flush = frame_start || frame_abort;
+
+  // Read request skid buffers. A client's valid depends on its flush and the
+  // arbiter's ready on every valid, which would chain through two units to
+  // the other clients. tmk_rd itself only stops on an abort, so only the
+  // abort flushes them.
+  for (genvar c = 0; c < RdClients; c++) begin : gen_rd_skid
+    tmk_skid #(
+        .data_t(tmk_rd_req_t)
+    ) u_rd_skid (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(frame_abort),
+        .data_i (client_req[c]),
+        .valid_i(client_req_valid[c]),
+        .ready_o(client_req_ready[c]),
+        .data_o (rd_req[c]),
+        .valid_o(rd_req_valid[c]),
+        .ready_i(rd_req_ready[c])
+    );
+  end
+
   tmk_rd #(
       .Cfg     (Cfg),
       .axi_ar_t(axi_ar_t),
@@ -158,9 +187,9 @@ module tmk_top
       .cfg_i               (frame_cfg),
       .frame_start_i       (frame_start),
       .frame_abort_i       (frame_abort),
-      .rd_req_o            (rd_req[RdClientMesh]),
-      .rd_req_valid_o      (rd_req_valid[RdClientMesh]),
-      .rd_req_ready_i      (rd_req_ready[RdClientMesh]),
+      .rd_req_o            (client_req[RdClientMesh]),
+      .rd_req_valid_o      (client_req_valid[RdClientMesh]),
+      .rd_req_ready_i      (client_req_ready[RdClientMesh]),
       .rd_beat_i           (rd_beat),
       .rd_beat_valid_i     (rd_beat_valid[RdClientMesh]),
       .sample_left_o       (sample_left),
@@ -184,9 +213,9 @@ module tmk_top
       .sample_i       (sample_left),
       .sample_valid_i (sample_left_valid),
       .sample_ready_o (sample_left_ready),
-      .rd_req_o       (rd_req[RdClientLeft]),
-      .rd_req_valid_o (rd_req_valid[RdClientLeft]),
-      .rd_req_ready_i (rd_req_ready[RdClientLeft]),
+      .rd_req_o       (client_req[RdClientLeft]),
+      .rd_req_valid_o (client_req_valid[RdClientLeft]),
+      .rd_req_ready_i (client_req_ready[RdClientLeft]),
       .rd_beat_i      (rd_beat),
       .rd_beat_valid_i(rd_beat_valid[RdClientLeft]),
       .quad_o         (quad_left),
@@ -208,9 +237,9 @@ module tmk_top
       .sample_i       (sample_right),
       .sample_valid_i (sample_right_valid),
       .sample_ready_o (sample_right_ready),
-      .rd_req_o       (rd_req[RdClientRight]),
-      .rd_req_valid_o (rd_req_valid[RdClientRight]),
-      .rd_req_ready_i (rd_req_ready[RdClientRight]),
+      .rd_req_o       (client_req[RdClientRight]),
+      .rd_req_valid_o (client_req_valid[RdClientRight]),
+      .rd_req_ready_i (client_req_ready[RdClientRight]),
       .rd_beat_i      (rd_beat),
       .rd_beat_valid_i(rd_beat_valid[RdClientRight]),
       .quad_o         (quad_right),
@@ -277,9 +306,25 @@ module tmk_top
       .agg_col_i         (agg_col),
       .agg_col_valid_i   (agg_col_valid),
       .agg_col_ready_o   (agg_col_ready),
-      .pkt_o             (col_pkt),
-      .pkt_valid_o       (col_pkt_valid),
-      .pkt_ready_i       (col_pkt_ready)
+      .pkt_o             (cwgt_pkt),
+      .pkt_valid_o       (cwgt_pkt_valid),
+      .pkt_ready_i       (cwgt_pkt_ready)
+  );
+
+  // Column packet skid buffer. The ready of tmk_vagg follows its flush, and
+  // tmk_cwgt passes that ready on to tmk_lbuf in the same cycle.
+  tmk_skid #(
+      .data_t(tmk_col_pkt_t)
+  ) u_pkt_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(unit_flush),
+      .data_i (cwgt_pkt),
+      .valid_i(cwgt_pkt_valid),
+      .ready_o(cwgt_pkt_ready),
+      .data_o (col_pkt),
+      .valid_o(col_pkt_valid),
+      .ready_i(col_pkt_ready)
   );
 
   tmk_vagg #(
