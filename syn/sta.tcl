@@ -184,10 +184,13 @@ if {$mode eq "ports"} {
   exit 0
 }
 
-# ABC buffers long nets as chains, so its buffers are replaced by trees
+# ABC buffers long nets as chains, so its buffers are replaced by trees. The
+# gain buffering of -pre_placement times the design again for every net it
+# buffers, which does not finish on the whole design, so make synth leaves it
+# out there.
 if {$repair} {
   remove_buffers
-  repair_design -pre_placement
+  repair_design {*}$::env(SYNTH_REPAIR_ARGS)
 }
 
 # Worst path to every endpoint, filed under the unit that holds the endpoint

@@ -5,15 +5,18 @@ SYNTH_DIR = $(BUILD)/synth/$(UNIT)
 SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap7/fakeram7_bb.sv)
 # The whole design is mapped unit by unit and lane by lane in separate runs,
 # SYNTH_JOBS at a time, and the netlists are linked under the top for timing.
-# One run of the whole design needs more memory than a shared machine has.
+# Each part run stays under half a gigabyte, where one run of the whole design
+# would hold all 1.3 million cells and map them one module after the other.
 SYNTH_SPLIT ?= $(if $(filter tmk_top,$(UNIT)),1,0)
 SYNTH_JOBS ?= 4
 # OpenSTA inside openroad, which buffers the netlist before timing it. Plain
 # sta (SYNTH_STA=sta) times the unbuffered netlist, where a flop driving
 # thousands of pins shows tens of nanoseconds.
 SYNTH_STA ?= openroad -threads 1
+SYNTH_REPAIR_ARGS ?= $(if $(filter 1,$(SYNTH_SPLIT)),,-pre_placement)
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
-  SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)"
+  SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)" \
+  SYNTH_REPAIR_ARGS="$(SYNTH_REPAIR_ARGS)"
 SYNTH_TIME = /usr/bin/time -v
 
 .PHONY: synth synth-netlist synth-timing
@@ -54,15 +57,16 @@ else
 	  || { tail -20 $(SYNTH_DIR)/yosys.log; echo "synth: FAIL $(UNIT) (yosys)"; exit 1; }
 endif
 
-# The buffered timing under openroad and the port analysis under plain sta
-# run side by side
+# The buffered timing under openroad, then the port analysis under plain sta.
+# They run one after the other because each holds the whole netlist (about
+# 6 GB and 4.5 GB for tmk_top).
 synth-timing:
 	@rm -f $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/ports.rpt $(SYNTH_DIR)/sta.time $(SYNTH_DIR)/ports.time
 	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/sta.time $(SYNTH_STA) -no_splash -exit syn/sta.tcl \
-	  > $(SYNTH_DIR)/timing.rpt 2>&1 & paths=$$!; \
-	  $(SYNTH_ENV) SYNTH_STA_MODE=ports $(SYNTH_TIME) -o $(SYNTH_DIR)/ports.time sta -no_splash -exit \
-	  syn/sta.tcl > $(SYNTH_DIR)/ports.rpt 2>&1 & ports=$$!; \
-	  wait $$paths || { tail -20 $(SYNTH_DIR)/timing.rpt; echo "synth: FAIL $(UNIT) (timing)"; exit 1; }; \
-	  wait $$ports || { tail -20 $(SYNTH_DIR)/ports.rpt; echo "synth: FAIL $(UNIT) (ports)"; exit 1; }
+	  > $(SYNTH_DIR)/timing.rpt 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/timing.rpt; echo "synth: FAIL $(UNIT) (timing)"; exit 1; }
+	@$(SYNTH_ENV) SYNTH_STA_MODE=ports $(SYNTH_TIME) -o $(SYNTH_DIR)/ports.time sta -no_splash -exit \
+	  syn/sta.tcl > $(SYNTH_DIR)/ports.rpt 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/ports.rpt; echo "synth: FAIL $(UNIT) (ports)"; exit 1; }
 	@echo "synth: wall clock $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/start) )) s" > $(SYNTH_DIR)/wall.txt
 	@python3 tools/synth_report.py $(UNIT) $(SYNTH_DIR)
