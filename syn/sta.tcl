@@ -186,10 +186,13 @@ if {$mode eq "ports"} {
 
 # ABC buffers long nets as chains, so its buffers are replaced by trees. The
 # gain buffering of -pre_placement times the design again for every net it
-# buffers, which does not finish on the whole design, so make synth leaves it
-# out there.
-if {$repair} {
+# buffers, which does not finish on the whole design, so make synth uses a
+# fanout limit there instead.
+if {$repair && $::env(SYNTH_REPAIR_ARGS) ne "none"} {
   remove_buffers
+  if {$::env(SYNTH_MAX_FANOUT) ne ""} {
+    set_max_fanout $::env(SYNTH_MAX_FANOUT) [current_design]
+  }
   repair_design {*}$::env(SYNTH_REPAIR_ARGS)
 }
 

@@ -13,10 +13,14 @@ SYNTH_JOBS ?= 4
 # sta (SYNTH_STA=sta) times the unbuffered netlist, where a flop driving
 # thousands of pins shows tens of nanoseconds.
 SYNTH_STA ?= openroad -threads 1
+# The whole design is buffered to a fanout of 16 instead of by gain, which
+# takes too long at 1.3 million cells (SYNTH_REPAIR_ARGS=none keeps the
+# buffers of ABC)
 SYNTH_REPAIR_ARGS ?= $(if $(filter 1,$(SYNTH_SPLIT)),,-pre_placement)
+SYNTH_MAX_FANOUT ?= $(if $(filter 1,$(SYNTH_SPLIT)),16,)
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
   SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)" \
-  SYNTH_REPAIR_ARGS="$(SYNTH_REPAIR_ARGS)"
+  SYNTH_REPAIR_ARGS="$(SYNTH_REPAIR_ARGS)" SYNTH_MAX_FANOUT="$(SYNTH_MAX_FANOUT)"
 SYNTH_TIME = /usr/bin/time -v
 
 .PHONY: synth synth-netlist synth-timing
