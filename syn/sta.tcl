@@ -184,10 +184,7 @@ if {$mode eq "ports"} {
   exit 0
 }
 
-# ABC buffers long nets as chains, so its buffers are replaced by trees. The
-# gain buffering of -pre_placement times the design again for every net it
-# buffers, which does not finish on the whole design, so make synth uses a
-# fanout limit there instead.
+# ABC buffers long nets as chains, so its buffers are replaced by trees
 if {$repair && $::env(SYNTH_REPAIR_ARGS) ne "none"} {
   remove_buffers
   if {$::env(SYNTH_MAX_FANOUT) ne ""} {

@@ -13,11 +13,13 @@ SYNTH_JOBS ?= 4
 # sta (SYNTH_STA=sta) times the unbuffered netlist, where a flop driving
 # thousands of pins shows tens of nanoseconds.
 SYNTH_STA ?= openroad -threads 1
-# The whole design is buffered to a fanout of 16 instead of by gain, which
-# takes too long at 1.3 million cells (SYNTH_REPAIR_ARGS=none keeps the
-# buffers of ABC)
-SYNTH_REPAIR_ARGS ?= $(if $(filter 1,$(SYNTH_SPLIT)),,-pre_placement)
-SYNTH_MAX_FANOUT ?= $(if $(filter 1,$(SYNTH_SPLIT)),16,)
+# Gain buffering before timing. On the whole design it ran for more than 25
+# minutes without finishing. Plain repair_design (SYNTH_REPAIR_ARGS= with
+# SYNTH_MAX_FANOUT=16) inserted no buffers in the unplaced netlist, and
+# SYNTH_REPAIR_ARGS=none keeps the buffer chains of ABC, which time high-fanout
+# nets at tens of nanoseconds. Neither gives figures to sign off.
+SYNTH_REPAIR_ARGS ?= -pre_placement
+SYNTH_MAX_FANOUT ?=
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
   SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)" \
   SYNTH_REPAIR_ARGS="$(SYNTH_REPAIR_ARGS)" SYNTH_MAX_FANOUT="$(SYNTH_MAX_FANOUT)"
