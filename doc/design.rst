@@ -114,9 +114,8 @@ Frame control
 
 ``tmk_regs`` drives the shadow configuration ``cfg``, the one-cycle
 ``frame_start`` pulse and the ``frame_abort`` level, each from its own flops.
-The shadow takes its new
-value at the clock edge that raises ``frame_start`` and holds until the next
-one, so ``cfg`` is stable for a whole frame. A configuration that fails a check
+The shadow takes its new value at the clock edge that raises ``frame_start``
+and holds until the next one, so ``cfg`` is stable for a whole frame. A configuration that fails a check
 never produces ``frame_start``.
 
 ``frame_abort`` rises after an error event or a software abort and falls when
