@@ -9,15 +9,16 @@ SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap
 # would hold all 1.3 million cells and map them one module after the other.
 SYNTH_SPLIT ?= $(if $(filter tmk_top,$(UNIT)),1,0)
 SYNTH_JOBS ?= 4
-# OpenSTA inside openroad, which buffers the netlist before timing it. Plain
-# sta (SYNTH_STA=sta) times the unbuffered netlist, where a flop driving
-# thousands of pins shows tens of nanoseconds.
-SYNTH_STA ?= openroad -threads 1
-# Gain buffering before timing. On the whole design it ran for more than 25
-# minutes without finishing. Plain repair_design (SYNTH_REPAIR_ARGS= with
+# Gain buffering before timing. A split run buffers every part netlist on its
+# own under openroad (syn/buffer.tcl), SYNTH_BUFFER_JOBS at a time, and times
+# the linked buffered parts under plain sta. Buffering the linked design in one
+# openroad run did not finish in 25 minutes. A one-unit run buffers and times
+# its netlist in one openroad run. Plain repair_design (SYNTH_REPAIR_ARGS= with
 # SYNTH_MAX_FANOUT=16) inserted no buffers in the unplaced netlist, and
 # SYNTH_REPAIR_ARGS=none keeps the buffer chains of ABC, which time high-fanout
 # nets at tens of nanoseconds. Neither gives figures to sign off.
+SYNTH_STA ?= $(if $(filter 1,$(SYNTH_SPLIT)),sta,openroad -threads 1)
+SYNTH_BUFFER_JOBS ?= 4
 SYNTH_REPAIR_ARGS ?= -pre_placement
 SYNTH_MAX_FANOUT ?=
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
@@ -55,17 +56,28 @@ ifeq ($(SYNTH_SPLIT),1)
 	  $(SYNTH_ENV) SYNTH_MODE=part SYNTH_OUT=$$dir SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
 	  $(SYNTH_TIME) -o $$dir/yosys.time yosys -q -l $$dir/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $$dir/yosys.log; echo "synth: FAIL part {} (yosys)"; exit 255; }'
+	@# Buffering of every part whose netlist is newer than its buffered netlist
 	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
-	  cat $(SYNTH_DIR)/part/$$part/netlist.v || exit 1; done > $(SYNTH_DIR)/netlist.v
+	  [ $(SYNTH_DIR)/part/$$part/buffered.v -nt $(SYNTH_DIR)/part/$$part/netlist.v ] || echo $$part; \
+	  done > $(SYNTH_DIR)/buffer.txt
+	@echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/buffer.txt) parts, $(SYNTH_BUFFER_JOBS) at a time"
+	@xargs -a $(SYNTH_DIR)/buffer.txt -P $(SYNTH_BUFFER_JOBS) -I{} sh -c '\
+	  dir=$(SYNTH_DIR)/part/{}; rm -f $$dir/buffered.v $$dir/buffer.log $$dir/buffer.time; \
+	  $(SYNTH_ENV) SYNTH_OUT=$$dir SYNTH_PARTS=$(SYNTH_DIR)/parts.txt \
+	  SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
+	  $(SYNTH_TIME) -o $$dir/buffer.time openroad -threads 1 -no_splash -exit syn/buffer.tcl \
+	  > $$dir/buffer.log 2>&1 && grep -q "^buffer: done" $$dir/buffer.log \
+	  || { rm -f $$dir/buffered.v; tail -20 $$dir/buffer.log; echo "synth: FAIL part {} (buffer)"; exit 255; }'
+	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
+	  cat $(SYNTH_DIR)/part/$$part/buffered.v || exit 1; done > $(SYNTH_DIR)/netlist.v
 else
 	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/yosys.time yosys -q -l $(SYNTH_DIR)/yosys.log \
 	  -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/yosys.log; echo "synth: FAIL $(UNIT) (yosys)"; exit 1; }
 endif
 
-# The buffered timing under openroad, then the port analysis under plain sta.
-# They run one after the other because each holds the whole netlist (about
-# 6 GB and 4.5 GB for tmk_top).
+# The timing of every endpoint, then the port analysis under plain sta. They
+# run one after the other because each holds the whole netlist.
 synth-timing:
 	@rm -f $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/ports.rpt $(SYNTH_DIR)/sta.time $(SYNTH_DIR)/ports.time
 	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/sta.time $(SYNTH_STA) -no_splash -exit syn/sta.tcl \

@@ -216,10 +216,21 @@ def run_figures(directory):
     wall = read_text(os.path.join(directory, "wall.txt")).split()
     figures.append(f"wall clock {wall[-2]} s")
     yosys = sorted(glob.glob(os.path.join(directory, "part", "*", "yosys.time")))
-    if not yosys:
-        yosys = [os.path.join(directory, "yosys.time")]
-    for label, files in (("yosys", yosys), ("openroad sta", [os.path.join(directory, "sta.time")]),
-                         ("sta ports", [os.path.join(directory, "ports.time")])):
+    runs = [("yosys", yosys or [os.path.join(directory, "yosys.time")])]
+    names = os.path.join(directory, "parts.txt")
+    if os.path.exists(names):
+        # Every part of a split run is buffered on its own before linking
+        with open(names, encoding="utf-8") as handle:
+            count = len([line for line in handle if line.strip()])
+        buffer = [os.path.join(directory, "part", str(part), "buffer.time") for part in range(1, count + 1)]
+        for part in range(1, count + 1):
+            log = read_text(os.path.join(directory, "part", str(part), "buffer.log"))
+            if "\nbuffer: done" not in log:
+                fail(f"{directory}/part/{part}/buffer.log: buffering incomplete")
+        runs.append(("openroad buffer", buffer))
+    runs += [("timing", [os.path.join(directory, "sta.time")]),
+             ("ports", [os.path.join(directory, "ports.time")])]
+    for label, files in runs:
         peaks = []
         for name in files:
             text = read_text(name)
@@ -256,9 +267,10 @@ def main():
         worst, failing, total, _, internal = summary.get(name, (float("nan"), 0, 0.0, 0, float("nan")))
         failing_units += failing > 0
         print(f"{name:34} {cells:9d} {size:11.1f} {worst:9.1f} {failing:8d} {total:11.1f} {internal:9.1f}")
+    failing_endpoints = sum(figures[1] for figures in summary.values())
     total_cells = sum(figures[0] for figures in instances.values())
     total_area = sum(figures[1] for figures in instances.values())
-    print(f"{'total':34} {total_cells:9d} {total_area:11.1f}")
+    print(f"{'total':34} {total_cells:9d} {total_area:11.1f} {'':9} {failing_endpoints:8d}")
 
     print("\nWorst paths (start unit -> end unit)")
     for name in sorted(paths):
@@ -275,7 +287,7 @@ def main():
         print(f"{entry['slack']:.1f} ps  {entry['start_unit']} -> {entry['end_unit']}{through}"
               f"  {entry['startpoint']} -> {entry['endpoint']}")
 
-    print("\nCombinational input to output paths per unit (unbuffered netlist)")
+    print("\nCombinational input to output paths per unit")
     if not pairs:
         print("none")
     for unit, source, sink, count, slack in pairs:
