@@ -111,11 +111,41 @@ read_sdc syn/pnr/constraint.sdc
 
 # Cells the ASAP7 platform keeps out of its own flow, as in the mapping
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set below_buffer BUFx2_ASAP7_75t_R
+set below_loads 4
 
 # ABC buffers long nets as chains, so its buffers are replaced by trees
 set before [llength [get_cells *]]
 if {$::env(SYNTH_REPAIR_ARGS) ne "none"} {
   remove_buffers
+
+  # A net that a part below drives has no driver here, so repair_design would
+  # leave it alone. One with more than a few loads gets a buffer at the pin
+  # of the part below to repair from.
+  set below_count 0
+  foreach instance [get_cells *] {
+    if {![string match synth_part_* [get_property $instance ref_name]]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $instance] {
+      if {[get_property $pin direction] ne "output"} {
+        continue
+      }
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] <= $below_loads + 1} {
+        continue
+      }
+      incr below_count
+      set buffer_net [make_net below_net_$below_count]
+      disconnect_pin $net $pin
+      connect_pin $buffer_net $pin
+      make_instance below_buffer_$below_count $below_buffer
+      connect_pin $buffer_net below_buffer_$below_count/A
+      connect_pin $net below_buffer_$below_count/Y
+    }
+  }
+  puts "buffer: $below_count nets driven from a part below buffered"
+
   buffer_ports -inputs -outputs
   repair_design {*}$::env(SYNTH_REPAIR_ARGS)
 }
