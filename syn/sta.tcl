@@ -1,10 +1,11 @@
 # Setup timing of the synthesized netlist at the ASAP7 slow corner, run by make synth
 #
-# SYNTH_STA_MODE=paths (under openroad) times every endpoint and lists the
-# worst paths per unit and across units. SYNTH_STA_MODE=ports (under plain sta,
-# which keeps the hierarchy) lists the combinational paths from the inputs to
-# the outputs of every unit below the top, and those that chain through more
-# than one unit.
+# SYNTH_STA_MODE=paths times every endpoint and lists the worst paths per unit
+# and across units. It runs under plain sta on the buffered parts of a split
+# run, and under openroad, which buffers the netlist first, for one unit.
+# SYNTH_STA_MODE=ports (under plain sta, which keeps the hierarchy) lists the
+# combinational paths from the inputs to the outputs of every unit below the
+# top, and those that chain through more than one unit.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 set lib_dir $::env(SYNTH_LIB_DIR)
