@@ -56,9 +56,12 @@ ifeq ($(SYNTH_SPLIT),1)
 	  $(SYNTH_ENV) SYNTH_MODE=part SYNTH_OUT=$$dir SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
 	  $(SYNTH_TIME) -o $$dir/yosys.time yosys -q -l $$dir/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $$dir/yosys.log; echo "synth: FAIL part {} (yosys)"; exit 255; }'
-	@# Buffering of every part whose netlist is newer than its buffered netlist
+	@# Buffering of every part whose netlist or buffering script is newer than
+	@# its buffered netlist
 	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
-	  [ $(SYNTH_DIR)/part/$$part/buffered.v -nt $(SYNTH_DIR)/part/$$part/netlist.v ] || echo $$part; \
+	  buffered=$(SYNTH_DIR)/part/$$part/buffered.v; \
+	  [ $$buffered -nt $(SYNTH_DIR)/part/$$part/netlist.v ] && [ $$buffered -nt syn/buffer.tcl ] \
+	    && [ $$buffered -nt syn/pnr/constraint.sdc ] || echo $$part; \
 	  done > $(SYNTH_DIR)/buffer.txt
 	@echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/buffer.txt) parts, $(SYNTH_BUFFER_JOBS) at a time"
 	@xargs -a $(SYNTH_DIR)/buffer.txt -P $(SYNTH_BUFFER_JOBS) -I{} sh -c '\
