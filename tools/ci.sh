@@ -11,11 +11,15 @@ export CI=1 TEST_JOBS=${TEST_JOBS:-4} MUTANT_JOBS=${MUTANT_JOBS:-4} COVERAGE_JOB
 # Sub-makes run on their own, so that each target keeps its own parallelism
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
+# The single-threaded ring proof is the longest job, so the other targets
+# give way to formal when the cores are all busy
 start=$SECONDS
 for target in $targets; do
+  priority=5
+  [ "$target" = formal ] && priority=0
   (
     begin=$SECONDS
-    if make --no-print-directory "$target" >"$logs/$target.log" 2>&1; then
+    if nice -n "$priority" make --no-print-directory "$target" >"$logs/$target.log" 2>&1; then
       echo "PASS $target" >"$logs/$target.status"
     else
       echo "FAIL $target" >"$logs/$target.status"

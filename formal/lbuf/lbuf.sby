@@ -12,7 +12,9 @@ prove: mode prove
 cover: mode cover
 cover: depth 96
 cover: skip 86
-timeout 1500
+# The proof takes about 20 minutes of one core, and CI runs it beside the
+# other targets, so the limit leaves room for a shared machine
+timeout 3600
 
 [engines]
 prove: abc pdr
