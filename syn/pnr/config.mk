@@ -32,3 +32,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# Figures for tools/pnr_check.py, written after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(TMK_ROOT)/syn/pnr/report.tcl
