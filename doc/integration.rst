@@ -1,0 +1,371 @@
+=========================
+Temuka-SDE integration
+=========================
+
+One instance of Temuka-SDE serves one stereo pair. It reads the pair and a
+rectification mesh per camera through its own AXI4 manager port, is programmed
+through its own 4 KB APB4 window, and raises one level interrupt. A chip with
+four pairs (front, rear, left and right) therefore carries four independent
+instances of ``tmk_top``. They share no state, no register and no port, so
+everything below is said for one instance and applies to each of the four.
+
+The behaviour at the ports is specified in the interface specification
+(doc/interface.rst). Sections named in quotes below are sections of it, and
+where this guide is shorter than a section, the section holds.
+
+Instance
+========
+
+``tmk_top`` takes one configuration struct and the port types as parameters.
+The defaults come from ``tmk_pkg`` (``TmkDefaultCfg`` and the ``tmk_axi_*`` and
+``tmk_apb_*`` structs). The shipping configuration is 1280 by 800 at 128
+disparity levels, and every figure in this guide is for it. An SoC may pass its
+own channel structs as long as the field names and widths are those of the
+section "Ports". The RTL is listed in ``rtl/tmk.f`` for simulation and in
+``syn/tmk_syn.f`` for synthesis, where ``syn/asap7/tmk_ram_sp.sv`` replaces the
+behavioural RAM model with the ASAP7 macro mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Connect to
+   * - ``clk_i``
+     - The block clock, 400 MHz target. The APB and AXI ports are synchronous to it.
+   * - ``rst_ni``
+     - The output of a reset synchronizer in the ``clk_i`` domain (asserted
+       asynchronously, released on a clock edge)
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - One 4 KB completer window of the peripheral bus
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - One manager port of the memory interconnect
+   * - ``irq_o``
+     - One level-sensitive, active-high input of the interrupt controller
+
+Clock and reset
+===============
+
+The block has one clock and one reset. It contains no clock gate, no
+synchronizer and no second clock domain, so the APB and AXI ports run at
+``clk_i``. Where the peripheral bus or the memory interconnect runs on another
+clock, the crossing belongs to the SoC (an APB or AXI clock-domain bridge in
+front of the port). The layout constraints (``syn/pnr/constraint.sdc``) time
+the block at 2,500 ps and leave 20% of the period (500 ps) outside the block on
+every input and output at the slow corner, and at least 2% (50 ps) for hold at
+the fast corner. The SoC logic around each port must fit those budgets, or the
+ports need a register slice.
+
+``rst_ni`` is active low. Its assertion is asynchronous, and its release must
+be synchronous to ``clk_i``, because the block does not synchronize it. The
+layout SDC times that release (recovery and removal) with the same port budget
+as a data input. While ``rst_ni`` is low every VALID and READY that the block
+drives, ``pready`` and ``irq_o`` are low (section "Reset"). Note that a low
+``pready`` stalls the APB transfer, so software must not access the window of
+an instance held in reset, or the APB bridge needs a time-out. The first cycle
+after reset may already carry an APB access and an AXI handshake.
+
+The block forgets every transaction in flight when it is reset. A read response
+to a burst issued before the reset would have no owner, and W beats owed to an
+AW accepted before it could never be sent. The SoC must therefore follow one of
+the two rules of section "Reset" for each instance:
+
+1. The instance's port on the interconnect is reset together with the
+   instance, so that every transaction in flight on that port is dropped, or
+2. software writes ``CTRL.ABORT`` and waits for ``STATUS.IDLE`` before it
+   asserts ``rst_ni``. With IDLE set nothing is outstanding on the port and no
+   frame can launch.
+
+Resetting one instance by either rule leaves the other three running. The
+top-level tests ``reset_port_mid_frame``, ``reset_port_wide_reads`` and
+``reset_abort_idle_reset`` (``make test-top HARNESS_ONLY=<test>``) reset the
+block in mid-frame under each rule and then check a bit-exact frame.
+
+Ports
+=====
+
+AXI4 manager
+------------
+
+The AXI port is a full AXI4 manager with the channel structs of section
+"AXI4 structs". What it issues and accepts is summarized below, and the
+section remains the definition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Address, data, ID width
+     - 32, 128 and 4 bits, no user signals
+   * - Bursts
+     - INCR only, 16-byte beats (``size`` = 4), every address 16-byte aligned,
+       no burst across a 4 KB boundary
+   * - Attributes
+     - ``cache`` = 0011 (normal, non-cacheable, bufferable), ``lock``,
+       ``prot``, ``qos`` and ``region`` zero
+   * - Read bursts
+     - 4 beats (one 64-byte tile-cache line) or up to 16 beats (mesh node rows)
+   * - Read IDs
+     - 0 to 15, at most one burst per ID, so at most 16 reads outstanding
+   * - Read data
+     - Accepted in any order across IDs and interleaved beat by beat.
+       ``r_ready`` is high in every cycle out of reset.
+   * - Write bursts
+     - Up to 16 beats, all 16 strobes set, never across a row end of a plane
+   * - Write ID
+     - 0 only, so B responses return in order
+   * - Writes outstanding
+     - At most 8 bursts whose AW is raised but whose W beats are not all sent,
+       and at most 255 bursts waiting for B (``tmk_post``)
+   * - Write data
+     - ``aw_valid`` rises only when the whole burst is buffered. W beats may
+       come before, with or after their AW. ``b_ready`` is high in every cycle
+       out of reset.
+   * - Responses
+     - SLVERR, DECERR and EXOKAY on any R beat or B response end the frame
+       with an error cause
+
+The port never waits on the pipeline once a burst is raised, so the
+interconnect may hold AWREADY until it has seen WVALID. Reads of source rows
+may touch the bytes after a row end up to the next multiple of 64, and reads
+of a mesh row up to 8 bytes after its last node (section "Memory formats"), so
+those bytes must be readable.
+
+The average traffic follows from the memory formats. At 1280 by 800 and 30
+frames per second the block writes 3 bytes per pixel (disparity and
+confidence), 92 MB/s, and reads at least 2.5 bytes per pixel (left luma, left
+chroma, right luma), 77 MB/s, plus the mesh and whatever the tile caches fetch
+again under a distorting mesh. Four instances need at least 0.68 GB/s in total.
+``REC_RD_BURSTS``, ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` of each frame
+record give the real figure for a given lens.
+
+APB4 completer
+--------------
+
+The register window is 4 KB (``paddr[11:0]``) with 32-bit data and byte
+strobes. Every access completes without wait states, ``pprot`` is ignored and
+an offset outside the register map completes with ``pslverr`` (section "APB4
+structs"). Each instance takes its own window, and ``sw/tmk_regs.h`` gives the
+offsets within it.
+
+Interrupt
+---------
+
+``irq_o`` is a level, high while any bit of ``INT_STATUS`` is set whose
+``INT_ENABLE`` bit is set. It comes from a flop, so it follows a write to
+either register one cycle later. The bits are DONE, ERROR and OVERRUN (section
+"Command and status bits"), and software clears them by writing one. Each
+instance needs its own interrupt line, configured as level-sensitive.
+
+RAM macros
+==========
+
+Every RAM of the block is an instance of the single-port wrapper
+``tmk_ram_sp`` (one access per cycle, read data after one cycle, no write
+mask). In the synthesis build, ``syn/asap7/tmk_ram_sp.sv`` keeps a wrapper of
+4,096 bits or fewer in flops and tiles a larger one from the ASAP7 fakeram
+shape whose tiling takes the least area, counting a 4 um halo. An SoC on
+another process replaces the body of that one file with its own compiled
+SRAMs. The logical arrays below are what such a replacement must provide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Wrapper instance
+     - Count
+     - Depth x width
+     - Bits
+     - ASAP7 macros
+   * - ``tmk_lbuf``
+     - aggregation ring bank
+     - 32
+     - 1280 x 74
+     - 3,031,040
+     - 64 x ``fakeram7_2048x39`` (2 per bank)
+   * - ``tmk_lbuf``
+     - census ring bank
+     - 8
+     - 1280 x 34
+     - 348,160
+     - 40 x ``fakeram7_256x34`` (5 per bank)
+   * - ``tmk_tcache`` (two instances)
+     - data RAM
+     - 2 x 8
+     - 128 x 128
+     - 262,144
+     - 32 x ``fakeram7_128x64`` (2 per RAM)
+   * - ``tmk_mesh``
+     - node rows, one per camera
+     - 2
+     - 123 x 128
+     - 31,488
+     - 4 x ``fakeram7_128x64`` (2 per RAM)
+   * - ``tmk_post``
+     - median line
+     - 1
+     - 1280 x 40
+     - 51,200
+     - 10 x ``fakeram7_128x64``
+   * - ``tmk_post``
+     - left-right delay
+     - 1
+     - 256 x 32
+     - 8,192
+     - 1 x ``fakeram7_256x32``
+
+The counts were read from the area reports of ``make synth UNIT=tmk_lbuf``,
+``UNIT=tmk_tcache``, ``UNIT=tmk_mesh`` and ``UNIT=tmk_post``
+(``build/synth/<unit>/area.rpt``). The other units hold no RAM over 4,096
+bits. The areas are the Liberty areas of those reports, and the outlines come
+from the platform's LEF files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Outline, um
+     - Per instance
+     - Bits per instance
+     - Area per instance, um2
+     - Four instances
+   * - ``fakeram7_2048x39``
+     - 20.33 x 166.60
+     - 64
+     - 5,111,808
+     - 214,646.8
+     - 256 macros, 858,587 um2
+   * - ``fakeram7_256x34``
+     - 8.93 x 42.00
+     - 40
+     - 348,160
+     - 14,619.4
+     - 160 macros, 58,477 um2
+   * - ``fakeram7_128x64``
+     - 16.72 x 21.60
+     - 46
+     - 376,832
+     - 15,823.3
+     - 184 macros, 63,293 um2
+   * - ``fakeram7_256x32``
+     - 8.36 x 42.00
+     - 1
+     - 8,192
+     - 344.0
+     - 4 macros, 1,376 um2
+   * - Total
+     -
+     - 151
+     - 5,844,992
+     - 245,433.5
+     - 604 macros, 23,379,968 bits, 981,734 um2
+
+The block stores 3,732,224 bits per instance (14,928,896 bits for four), and
+the macros hold 5,844,992 bits. The difference is tiling waste, mostly the
+aggregation ring, whose 1280-word banks fill 1280 of the 2048 words of their
+macros. A compiled SRAM of exactly 1280 x 74 would recover it. The aggregation
+ring alone is 87% of the macro area, so its 64 tall macros decide the
+floorplan of ``tmk_lbuf``.
+
+Driving the block
+=================
+
+Frame sequence
+--------------
+
+Software writes the configuration registers and then ``CTRL.START``. The
+start is pending until the block launches it, which happens as soon as no
+frame runs and the frame record it will write is free. At launch the block
+copies every configuration register into its shadow, so software may write the
+next frame's configuration as soon as ``STATUS.PENDING`` has cleared, while
+the frame runs. A second START while one is pending is dropped and sets
+``INT_STATUS.OVERRUN`` (section "Frame sequence").
+
+Each frame ends by writing one of two frame records (frame ``s`` writes
+record ``s mod 2``) and setting its FULL bit in ``REC_ACK``, then DONE, and
+ERROR if its cause is nonzero. A record holds until software writes 1 to its
+FULL bit, and a frame is not launched while its record is full
+(``STATUS.HOLD``). So a driver that runs frames back to back keeps one START
+pending and handles each DONE like this:
+
+.. code-block:: c
+
+   uint32_t status = rd(TMK_INT_STATUS);
+   wr(TMK_INT_STATUS, status);                    /* clear what was seen */
+
+   uint32_t full = rd(TMK_REC_ACK);
+   while (full & TMK_REC_ACK_FULL(next_record)) {
+     uint32_t r = next_record;
+     uint32_t seq = rd(TMK_REC_SEQ(r));
+     uint32_t cause = rd(TMK_REC_CAUSE(r));
+     /* read the counters the driver keeps, then free the record */
+     wr(TMK_REC_ACK, TMK_REC_ACK_FULL(r));
+     full &= ~TMK_REC_ACK_FULL(r);
+     next_record = r ^ 1u;
+   }
+
+   if (!(rd(TMK_STATUS) & TMK_STATUS_PENDING)) {
+     /* program the frame after the one now running */
+     wr(TMK_CTRL, TMK_CTRL_START);
+   }
+
+The records are taken in sequence order (``next_record`` is 0 after reset,
+because ``SEQ`` resets to 0), because the block fills them alternately. A driver that never
+acknowledges gets two frames and then a start held in HOLD. The counters of a
+record are listed in section "Frame records".
+
+After an error or an abort
+--------------------------
+
+A frame that ends with a cause still writes its record and raises DONE and
+ERROR, and ``REC_CAUSE`` says why (section "Frame records"). The frame ends
+only once every burst it issued has completed, so nothing of it arrives later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - What happened
+     - What software does
+   * - CONFIG
+     - The shadow failed a check at launch, and the frame made no memory
+       access. ``REC_CFG_ERR`` names the failed checks.
+     - Corrects the registers named in ``REC_CFG_ERR`` and writes START.
+   * - RD_SLVERR, RD_DECERR, WR_SLVERR, WR_DECERR
+     - An R beat or B response was not OKAY. The block stopped issuing,
+       drained every transfer in flight and ended the frame. Its output
+       planes are partly written, and only inside the planes.
+     - Discards the planes. A start that was pending still launches after the
+       failed frame, so a driver that wants to stop writes ABORT.
+   * - ABORT
+     - Software wrote ``CTRL.ABORT`` while the frame ran.
+     - Waits for ``STATUS.IDLE``, then programs and starts the next frame.
+
+``CTRL.ABORT`` cancels a pending start in every state and gives a running
+frame the cause ABORT. The block then raises no new AR or AW, but a request
+whose VALID is already up stays up until its READY, and a burst whose AW is
+raised or accepted sends all its W beats (section "Errors and abort"). When
+``STATUS.IDLE`` is set, no read or write of the instance is outstanding and no
+frame will launch. This is the state in which software may assert ``rst_ni``
+under the second reset rule, and from which the next START runs a correct
+frame. The tests ``regs_abort_cases`` and ``err_*`` of ``dv/tests/list`` check
+such a next frame against the reference model.
+
+After ``rst_ni`` every register holds its reset value, both records are empty
+and ``SEQ`` is 0 (section "Reset values"). The driver programs the
+configuration again and restarts its record index at 0.
+
+Synthesis and layout
+====================
+
+``make synth UNIT=<module>`` synthesizes one unit (or ``tmk_top``) against the
+ASAP7 slow corner and times it before placement. ``make pnr PNR_UNIT=<module>``
+takes one unit through the OpenROAD flow with the one configuration
+``syn/pnr/config.mk`` and the one SDC ``syn/pnr/constraint.sdc``, and
+``tools/pnr_check.py`` then fails the run unless every net is routed, the
+router reports no DRC violation and no setup or hold slack is negative at
+either corner. The block is laid out unit by unit, and ``tmk_vagg`` and
+``tmk_hagg`` lane by lane, because the whole instance is far above what one
+layout run holds. The units that have been laid out, and their figures, are in
+the README. An SoC flow can take the clock period and the port budgets from the
+SDC and the macro list from the tables above.
