@@ -52,8 +52,10 @@ clock, the crossing belongs to the SoC (an APB or AXI clock-domain bridge in
 front of the port). The layout constraints (``syn/pnr/constraint.sdc``) time
 the block at 2,500 ps and leave 20% of the period (500 ps) outside the block on
 every input and output at the slow corner, and at least 2% (50 ps) for hold at
-the fast corner. The SoC logic around each port must fit those budgets, or the
-ports need a register slice.
+the fast corner. Both budgets are counted from the clock at the block's own
+flops, so the SoC clock tree must balance the block's insertion delay with the
+flops on the other side of each port. The SoC logic around each port must fit
+those budgets, or the port needs a register slice.
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The

@@ -29,6 +29,19 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# tmk_sel is above what one run holds, so its parts are laid out alone, each
+# with the parameters that tmk_sel gives it ($bits of its payload structs and
+# the right FIFO depth)
+ifeq ($(UNIT),tmk_sel_tree)
+export VERILOG_TOP_PARAMS = PayloadWidth 28
+endif
+ifeq ($(UNIT),tmk_sel_norm)
+export VERILOG_TOP_PARAMS = PayloadWidth 44
+endif
+ifeq ($(UNIT),tmk_sel_ring)
+export VERILOG_TOP_PARAMS = FifoDepth 8
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
