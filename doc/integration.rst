@@ -166,7 +166,8 @@ Every RAM of the block is an instance of the single-port wrapper
 ``tmk_ram_sp`` (one access per cycle, read data after one cycle, no write
 mask). In the synthesis build, ``syn/asap7/tmk_ram_sp.sv`` keeps a wrapper of
 4,096 bits or fewer in flops and tiles a larger one from the ASAP7 fakeram
-shape whose tiling takes the least area, counting a 4 um halo. An SoC on
+shape whose tiling takes the least area, counting the 2 um placement halo
+on each side of a macro. An SoC on
 another process replaces the body of that one file with its own compiled
 SRAMs. The logical arrays below are what such a replacement must provide.
 
