@@ -57,6 +57,11 @@ flops, so the SoC clock tree must balance the block's insertion delay with the
 flops on the other side of each port. The SoC logic around each port must fit
 those budgets, or the port needs a register slice.
 
+The clock sets the frame rate. At the throughput limit of 8.5 cycles per
+output pixel (section "Throughput and latency") a 1280 by 800 frame takes
+8.7 M cycles, so 30 frames per second need at least 261 MHz, and at 400 MHz a
+frame takes 21.8 ms.
+
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
 layout SDC times that release (recovery and removal) with the same port budget
