@@ -317,9 +317,10 @@ pending and handles each DONE like this:
      wr(TMK_CTRL, TMK_CTRL_START);
    }
 
-The records are taken in sequence order (``next_record`` is 0 after reset,
-because ``SEQ`` resets to 0), because the block fills them alternately. A driver that never
-acknowledges gets two frames and then a start held in HOLD. The counters of a
+The block fills the records alternately, so the driver takes them in
+sequence order. ``next_record`` is 0 after reset, because ``SEQ`` resets to 0.
+A driver that never acknowledges gets two frames and then a start held in
+HOLD. The counters of a
 record are listed in section "Frame records".
 
 After an error or an abort
