@@ -29,13 +29,14 @@ run_row() {
   local row file line old new target status copy log
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ _ file line _ old new target status <<<"$row"
-  if [ -z "$row" ] || [ ! -f "$file" ]; then
-    echo "$id line-gone ${file:-row missing}"
+  # A removed row stays in the table with its reason and is not run, also
+  # when its file is gone
+  if [ -n "$row" ] && [[ "$status" == removed* ]]; then
+    echo "$id removed $file:$line"
     return
   fi
-  # A removed row stays in the table with its reason and is not run
-  if [[ "$status" == removed* ]]; then
-    echo "$id removed $file:$line"
+  if [ -z "$row" ] || [ ! -f "$file" ]; then
+    echo "$id line-gone ${file:-row missing}"
     return
   fi
   copy=$out/$id
