@@ -103,10 +103,11 @@ Plan review
      - high
      - The right-census window is split by lane and both units are rows of
        lane slices, laid out slice by slice.
-     - Partly covered. Only ``tmk_hagg_lane`` has been laid out (routed
-       clean with positive slack, README results), on a copy of the tree
-       before ``make pnr`` existed. No ``tmk_vagg`` slice has been laid out,
-       and ``make synth`` of the full design has not been run.
+     - Partly covered. ``make synth`` maps the full design lane by lane and
+       times it linked (README results). The old shift-register
+       ``tmk_hagg_lane`` was laid out clean on a copy of the tree before
+       ``make pnr`` existed; the column-cyclic lane and the ``tmk_vagg`` lane
+       have no finished layout yet.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.
@@ -280,6 +281,22 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
      - ``unit-agg`` and the top-level tests above; assertions that every
        credit belongs to exactly one entry in a stage or in the FIFO and that
        no group issues without a free entry.
+   * - T1
+     - The whole-design timing found 2,301 combinational paths through more
+       than one unit, each starting at the ``frame_start`` or ``frame_abort``
+       logic of ``tmk_regs``: a read client lowered its request on its flush,
+       ``tmk_rd`` granted from the valids of all clients, and ``tmk_vagg``
+       passed its flush to its ready, which ``tmk_cwgt`` passed on to
+       ``tmk_lbuf``. A per-unit timing run sees none of them.
+     - medium
+     - ``frame_abort`` leaves ``tmk_regs`` from its own flop, and ``tmk_top``
+       places a ``tmk_skid`` on the column packets and on each read-request
+       stream.
+     - ``make synth`` (no chain left, worst slack +953.9 ps);
+       ``regs_abort_cases``, ``err_read_slverr``, ``err_read_decerr_pending``,
+       ``reset_port_mid_frame``, ``path_back_to_back_reconfig``,
+       ``full_reset_configuration``, ``mesh_radial`` and
+       ``path_throughput_identity``
    * - F1
      - The same flop FIFO stood in five modules (``tmk_lbuf_fifo``,
        ``tmk_mesh_fifo``, ``tmk_post_fifo``, ``tmk_sel_fifo`` and

@@ -29,8 +29,10 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 The specification is [doc/interface.rst](doc/interface.rst): ports, registers,
 memory formats and the algorithm to the bit. [doc/design.rst](doc/design.rst)
 describes the streams between the units, [doc/design_review.rst](doc/design_review.rst)
-the review of the plan, and [doc/test_plan.rst](doc/test_plan.rst) the tests.
-Software sees the block through [sw/tmk_regs.h](sw/tmk_regs.h).
+the review of the plan and of the RTL, [doc/test_plan.rst](doc/test_plan.rst)
+the tests, and [doc/integration.rst](doc/integration.rst) what an SoC team needs
+to place the block. Software sees the block through
+[sw/tmk_regs.h](sw/tmk_regs.h).
 
 ## Features
 
@@ -46,7 +48,9 @@ fixed-point reference model in `dv/model`.
   IDs, reordering and interleaving.
 - Census with a programmable list of up to 24 points in 7x7, colour weights
   from a programmable table of powers of two with a distance shift, and
-  two-pass aggregation over 31x31 with 16 disparities a cycle.
+  two-pass aggregation over 31x31 with 16 disparities a cycle. The horizontal
+  window is a column-cyclic buffer: a new column is written in place and the
+  weight codes rotate instead of the data.
 - Winner-takes-all with lowest-index ties, uniqueness ratio, parabola
   refinement to 1/16 pixel, confidence, a right view on weight-normalized costs,
   the left-right check, and the invalid-aware 3x3 median.
@@ -54,6 +58,9 @@ fixed-point reference model in `dv/model`.
   that never cross a row end or 4 KB.
 - Shadowed configuration with a pending START, two acknowledged frame records,
   configuration checks, abort, AXI error handling and per-frame counters.
+- No combinational path from an input to an output runs through more than one
+  unit: skid buffers in `tmk_top` and a registered abort cut the handshakes
+  that used to chain.
 
 The default census pattern has six points at (DX, DY) = (-2, -3), (2, -3),
 (-3, 0), (3, 0), (-2, 3) and (2, 3). The default weight table gives 64 at
@@ -70,88 +77,163 @@ make ci
 
 which `.ci/run` calls after installing what it needs. It runs `lint`, `elab`,
 `formal`, `test`, `coverage` and `mutants` side by side and fails if any of
-them fails. Each target also runs alone. `make lint` runs
-Verilator `-Wall` and slang on the simulation build (`rtl/tmk.f`) and the
-synthesis build (`syn/tmk_syn.f`). `make test` runs the unit testbenches, the
-reference model's own tests and the top-level tests of `dv/tests/list` from
-random initial state with assertions on. `make elab` reads the whole design
-into Yosys and fails on a latch, a combinational loop, an undriven or multiply
-driven net, or an inferred memory over 4,096 bits. `make formal` runs the
-SymbiYosys proofs of the read tracker (`formal/rd`) and the line-buffer ring
-(`formal/lbuf`). `make coverage` rebuilds the harness with line coverage, runs
-the list without the two throughput strips and fails below 90% of lines or
-branches in any unit. `make mutants` applies each row of the table of
-deliberate test bugs in `dv/mutants/table.tsv` to a copy of the tree and runs
-the row's test, which must fail.
+them fails. Each target also runs alone. `make lint` runs Verilator `-Wall` and
+slang on the simulation build (`rtl/tmk.f`) and the synthesis build
+(`syn/tmk_syn.f`). `make test` runs the unit testbenches, the reference model's
+own tests and the top-level tests of `dv/tests/list` from random initial state
+with assertions on. `make elab` reads the whole design into Yosys and fails on a
+latch, a combinational loop, an undriven or multiply driven net, or an inferred
+memory over 4,096 bits.
+
+`make formal` runs the SymbiYosys proofs of the read tracker (`formal/rd`) and
+of the line-buffer ring (`formal/lbuf`, with a Verilator run of the same checks
+as concurrent assertions), and the equivalence proofs of the mutants that
+survive their tests (`formal/equiv`). Every proof is unbounded, and an
+undecided proof fails. `make coverage` rebuilds the harness with line and
+functional coverage, runs the list without the two throughput strips, fails
+below 90% of lines or branches in any unit and fails when a cover bin of
+`dv/coverage/cover_bins.txt` is empty. `make mutants` applies each row of the
+table of deliberate test bugs in `dv/mutants/table.tsv` to a copy of the tree
+and runs the row's test, which must fail.
 
 Other targets: `make full-frame` runs one 1280x800 frame, `make model-accuracy`
-runs the accuracy target on the reference model, `make mutants` runs the
-mutant table in `dv/mutants/`, and `make pnr PNR_UNIT=<module>` takes one unit
-through the OpenROAD flow on ASAP7 with the shared configuration in `syn/pnr/`.
-Layout goes unit by unit, and `tmk_vagg` and `tmk_hagg` go lane slice by lane
-slice, because the whole block is far above what one layout run holds.
+runs the accuracy measurement on the reference models, `make synth`
+synthesizes and times the whole design (or one unit with `UNIT=<module>`), and
+`make pnr PNR_UNIT=<module>` takes one unit through the OpenROAD flow on ASAP7
+with the shared configuration and constraints in `syn/pnr/`.
 
-Tools: Verilator 5.052, Yosys 0.69 with read_slang, slang, Verible, g++ and
-Python 3. Large inputs are rendered at run time by the harness.
+`make synth` maps `tmk_top` at the shipping configuration with the RAM macros
+of the wrapper in 46 separate Yosys runs, one for the glue of `tmk_top`, one
+per unit and one per aggregation lane. It buffers each part netlist on its own
+with OpenROAD's `repair_design`, links the buffered parts under `tmk_top` and
+times the whole with OpenSTA at the slow corner against
+`syn/pnr/constraint.sdc`. It also lists the combinational paths from an input
+to an output of each unit and fails on a chain of them through more than one
+unit. The timing has no placement, so it leaves out wire load, the routing
+between units and the clock tree across units.
+
+The whole block, about 1.46 million cells after synthesis, is far above what
+one layout run on this machine holds (about 60,000 cells take 18 GB). Layout
+therefore goes unit by unit from one configuration and one SDC, and `tmk_vagg`,
+`tmk_hagg` and `tmk_sel` go by lane or part. The per-unit layouts cover
+placement, clock tree, routing and both corners inside each unit. Together
+with `make synth` they leave out the routing between units and the clock tree
+across units.
+
+Tools: Verilator 5.052, Yosys 0.69 with read_slang, slang, SymbiYosys, Verible,
+OpenROAD with the ASAP7 platform of OpenROAD-flow-scripts, g++ and Python 3.
+Large inputs are rendered at run time by the harness. The SoC-level view of the
+block is in [doc/integration.rst](doc/integration.rst).
 
 ## Results
 
-Every figure below was measured by the make target named in its row, on
-the RTL of this tree unless the row says otherwise.
+Every figure below was measured by the make target named in its row, on the
+RTL of this tree unless the row says otherwise.
 
 | Figure | Result | Limit | Target |
 |---|---|---|---|
-| Steady-state cycles per output pixel, 128 levels, identity mesh, 100-cycle latency, 25% ready stalls (rows 16 to 63 of 1280x96) | 7.97 | 8.5 | `make test` (`path_throughput_identity`) |
+| Steady-state cycles per output pixel, 128 levels, identity mesh, 100-cycle latency, 25% ready stalls, read data reordered and interleaved across IDs (rows 16 to 63 of 1280x96) | 7.97 | 8.5 | `make test` (`path_throughput_identity`) |
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
-| Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.56, 77,246 cycles | none | `make test` (`path_throughput_identity`) |
+| Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,243 and 255 of 5,081 bursts; 2,846 and 356 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
+| Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,701 cycles | none | `make test` (`path_throughput_identity`) |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
-| Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 | 0 | `make test` (`refine_parabola`) |
-| Accuracy, 320x240, 64 levels, four scenes pooled, bad (invalid or more than one level off) non-occluded pixels | 25.8%; double model 26.0% | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
-| Line and branch coverage per unit | every unit at or above 90% of both | 90% | `make coverage` |
-| Worst setup slack per unit after synthesis, slow corner, 2,500 ps, before placement and without wire load | +784 ps (`tmk_post`) to +1,403 ps (`tmk_cwgt`), no failing path | 0 | `make synth UNIT=<unit>` |
-| Worst setup slack of `tmk_sel` after detailed placement, before timing repair | +297 ps | 0 | the flow of `make pnr` with `syn/pnr/config.mk` and `UNIT=tmk_sel`, run to its `place` step |
-| Layout of `tmk_hagg_lane` at 2,500 ps (4,140 um2, 42% utilization) | routed, 0 router DRC violations, setup slack +638 ps (slow corner), hold slack +44 ps (fast corner) | routed, no DRC, no negative slack | the flow with `syn/pnr/config.mk` and `UNIT=tmk_hagg_lane`, checked by `tools/pnr_check.py` |
+| Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
+| Accuracy, 320x240, 64 levels, accuracy scene set pooled: valid non-occluded pixels more than one level off | 7.78% (slanted 0.48%, steps 0.50%, periodic 19.01%, flat 11.03%); double model 8.05% (0.52%, 0.57%, 19.97%, 11.08%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
+| Same scenes, non-occluded pixels marked invalid | 18.06% (1.33%, 1.18%, 56.46%, 13.47%); double model 17.91% (1.23%, 1.08%, 56.16%, 13.38%) | double model + 1 point | `make test` (`accuracy_320x240_d64`) |
+| Same scenes, strict rate (invalid or more than one level off) | 25.84% (1.81%, 1.68%, 75.48%, 24.50%); double model 25.96% (1.75%, 1.65%, 76.12%, 24.46%) | none | `make test` (`accuracy_320x240_d64`) |
+| The same three rates of the fixed-point model | 7.78%, 18.06%, 25.84%; double model 8.05%, 17.91%, 25.96% | as above | `make model-accuracy` |
+| Line and branch coverage per unit | 100% of lines in every unit; 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
+| Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
+| Proofs | read tracker at four IDs, line-buffer ring at 3x5 pixels on 4 banks, both unbounded; three mutants proved equivalent | every property proved | `make formal` |
+| Mutant table of deliberate test bugs | 43 rows: 28 killed, 3 proved equivalent, 2 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
+| Whole design after synthesis, shipping configuration | 1,445,132 cells, 455,663 um2 with the RAM macros (before buffering) | none | `make synth` |
+| Whole-design setup slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 261,882 endpoints failing, 0 combinational paths through more than one unit (2,301 before the skid buffers) | 0 | `make synth` |
+| `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
+| `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
+| Layout of `tmk_rd` at 2,500 ps: 3,842 cells, 514 um2, 44.7% utilization | routed, 0 router DRC violations, setup +1,261 ps (slow corner), hold +36.9 ps (fast corner) | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_rd` |
+| Layout of `tmk_remap`: 13,103 cells, 1,721 um2, 40.3% utilization | routed, 0 router DRC violations, setup +1,079 ps, hold +32.4 ps | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_remap`, on an earlier tree whose output FIFO was written inline |
 
-The layout row was run on a copy of the tree whose synthesis file list held
-only the package and the lane, before the `make pnr` target was written; that
-target runs the same flow and check but has not been run end to end.
+Every layout runs at the shipping configuration with `syn/pnr/config.mk` and
+`syn/pnr/constraint.sdc`, and `tools/pnr_check.py` reads its figures from the
+flow's reports. The other units have no finished layout yet (see the known
+issues), so the whole-block area, the sum of the unit layouts with the lanes
+of `tmk_vagg` and `tmk_hagg` counted sixteen times, is not formed. The sum of
+the synthesized units is in the `make synth` row.
 
-A 1280x800 frame at 128 levels with radial meshes and random memory (the
-options of `make full-frame`) was run once on an earlier build of the same
-units: bit-exact, 8.36 M cycles. It is not part of CI. `make ci` took 1,106 s
-on a clean clone while other jobs loaded the machine.
+`make ci` last ran end to end on a clone of this tree before the final fixes
+to the ring proof's time limit and to the mutant runner, while layout and
+synthesis runs loaded the machine: 2,930 s, with `formal` (the ring proof hit
+its old 1,500 s limit) and `mutants` (four removed rows whose files are gone
+were flagged) failing there. Both were fixed and rerun alone: `make formal`
+passed in 211 s, and the four rows are now reported as removed.
 
 ## Known issues
 
-- The accuracy target is missed: 25.8% of the non-occluded pixels of the
-  pooled scenes are bad against a limit of 6%. Slanted planes (1.8%) and
-  steps (1.7%) are well inside it, but the whole-frame periodic (75.5%) and
-  flat (24.5%) scenes are ambiguous for any local matcher, and most of their
-  pixels are invalidated by the left-right check. The margin over the
-  double-precision model (-0.1 points) is met. `accuracy_320x240_d64` is
-  listed in `dv/tests/known_issues.txt`. `make model-accuracy` renders its own
-  periodic and flat scenes with other parameters and reports 17.5%.
-- Three of the 30 mutants survive and are listed in the table as known: a
-  reset value of `beat_tag_q` in `tmk_rd` and the no-hit default of `hit_way`
-  in `tmk_tcache_tag`, which look equivalent because the value is only read
-  with a valid beat or a hit (no equivalence proof was run), and a line of
-  `tmk_cwgt_census` that only feeds an assertion, which the draw script should
-  not have offered. Two more equivalent reset-value mutants are waived with
-  their reasons.
-- Timing closure at 400 MHz is not shown. Every unit was synthesized and
-  timed alone before placement, and only `tmk_hagg_lane` was laid out. The
-  in-to-out combinational paths of the handshakes (for example a ready that
-  depends on `frame_abort`) get 60% of the period in those runs and may chain
-  across units, which only a full-design run (`make synth`, not run) checks.
-  `tmk_vagg` (591 k cells), `tmk_hagg` (438 k), `tmk_sel` (86 k) and each tile
-  cache (62 k) are above what one layout run holds, so they go by lane slice,
-  or need a reduced configuration, for `make pnr`.
-- The six coverage exclusions of branches that end in `return` hide what
-  Verilator 5.052 does not count. The functions are exercised by
-  `regs_reset_values` and every compared frame.
-- The harness's fixed 100-cycle memory mode never interleaves read data, and
-  the random draws of `--randomize` often pick meshes far outside the source,
-  which gives frames that are almost entirely invalid.
+- The accuracy target is missed: 7.78% of the non-occluded pixels of the
+  pooled accuracy scenes are valid and more than one level off, against a limit
+  of 6%. Slanted planes (0.48%) and steps (0.50%) are well inside it. The
+  repeated texture (19.01%) and the flat scene (11.03%) are ambiguous for a
+  local matcher at the reset settings, and the left-right check lets part of
+  them through because the right view is ambiguous the same way. Both margins
+  over the double-precision model hold (bad rate 8.05%, invalid share 17.91%
+  against the block's 18.06%), so the miss does not come from quantization.
+  `make model-accuracy-parts` tried the right view on exact normalized sums
+  (at most 0.07 points better in any scene) and an unrounded parabola (at most
+  0.01 points), and the uniqueness test never rejects at its reset ratio of 0.
+  `accuracy_320x240_d64` stays in `dv/tests/known_issues.txt`.
+- A pixel whose best cost ties at 0 passes the uniqueness test at any ratio,
+  because the test is a strict comparison, so flat patches larger than the
+  window come out valid at the lowest tied disparity. Marking such ties invalid
+  in the model alone gave 6.72% bad and 19.15% invalid, still above 6%, and
+  would change the uniform-frame behaviour of the specification, so it was not
+  applied.
+- Layout closure is shown for only part of the block: `tmk_rd` and
+  `tmk_remap` route clean with positive slack at both corners, `tmk_remap` on
+  an earlier tree. `tmk_vagg_lane` missed hold at the clock tree on its first
+  attempt (port-to-flop paths of the right census window, with the port
+  delays taken from the clock port), which the SDC fixed by taking port delays
+  from the clock at a flop of the unit; its second attempt and a `tmk_regs` run
+  on an earlier tree were stopped by the machine's memory in detailed routing,
+  after global routing with positive setup and hold slack. `tmk_mesh`,
+  `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post`, `tmk_hagg_lane` and the
+  parts of `tmk_sel` have no finished layout.
+- The whole-design timing of `make synth` has no placement: it leaves out wire
+  load, the routing between units and the clock tree across units, and it
+  times setup at the slow corner only (no hold, and the reset release is timed
+  only in the layout runs). Buffering resizes no gate. The worst paths are
+  one-cycle paths from the shadow configuration flops of `tmk_regs`.
+- The read-request skid buffers in `tmk_top` are cleared on an abort only, as
+  `tmk_rd` is. They match the earlier behaviour only as long as no read client
+  holds a request valid in the cycle of a frame start, which the design
+  relied on before as well.
+- The line-buffer ring is proved at one small size only: 3 by 5 pixels on 4
+  banks, a window reach of 1 row, a row pad of 1 and a frame pad of 2 columns,
+  and a pixel period of 2, under any sequence of resets, frame starts, aborts,
+  input gaps and output stalls. The census ring (8 banks, reach 3) and the
+  aggregation ring (32 banks, reach 15, periods up to 8) are checked at their
+  own sizes only in simulation. Its covers run at full rate and are searched
+  only from step 86 to 96. The read tracker is proved at four IDs.
+- Mutants: of the 43 rows, 28 are killed by their tests. Three survivors are
+  proved equivalent by induction in a miter: m022 (`make formal-equiv-m022`),
+  m024 (`make formal-equiv-m024`, at a 2 KB cache with the shipping four ways,
+  because the induction at 16 KB did not finish in 20 minutes) and m050 (`make
+  formal-equiv-m050`, with the width held to the specified 1280 until the first
+  frame start). m010 and m014 stay waived as equivalent by reasoning, without a
+  proof. Ten rows are kept as removed and are not run: six lines went with the
+  shared FIFOs, three fed only an assertion (m027, m030, m040) and one is an
+  elaboration check that no test can see (m041). `tmk_regs` has no row, and
+  `tmk_vagg` and `tmk_hagg` have one live row each.
+- The column-cyclic horizontal window loads 16 flops per lane and group instead
+  of shifting 480, but the lane does not get smaller (24,918 cells against
+  24,839), and power was not measured.
+- Coverage: one branch of `tmk_cwgt_census` (an offset of -4, which only an
+  unused census point can hold) is not reached. Six coverage exclusions of
+  branches that end in `return` hide what Verilator 5.052 does not count; the
+  functions are exercised by `regs_reset_values` and every compared frame. The
+  sequencing cover bins depend on the harness reading `STATUS` at the right
+  moment.
+- The 1280x800 frame of `make full-frame` was not rerun on this tree. It ran
+  once on an earlier build of the same units: bit-exact, 8.36 M cycles.
 - The census ring reads one column every two cycles at every level count, and
   at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
