@@ -151,6 +151,7 @@ RTL of this tree unless the row says otherwise.
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 | Layout of `tmk_rd` at 2,500 ps: 3,842 cells, 514 um2, 44.7% utilization | routed, 0 router DRC violations, setup +1,261 ps (slow corner), hold +36.9 ps (fast corner) | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_rd` |
+| Layout of `tmk_sel_finish`, the refinement and confidence part of `tmk_sel`: 8,002 cells, 1,325 um2, 42.2% utilization | routed, 0 router DRC violations, setup +1,132 ps, hold +25.6 ps | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_sel_finish` |
 | Layout of `tmk_remap`: 13,103 cells, 1,721 um2, 40.3% utilization | routed, 0 router DRC violations, setup +1,079 ps, hold +32.4 ps | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_remap`, on an earlier tree whose output FIFO was written inline |
 
 Every layout runs at the shipping configuration with `syn/pnr/config.mk` and
@@ -187,16 +188,16 @@ passed in 211 s, and the four rows are now reported as removed.
   in the model alone gave 6.72% bad and 19.15% invalid, still above 6%, and
   would change the uniform-frame behaviour of the specification, so it was not
   applied.
-- Layout closure is shown for only part of the block: `tmk_rd` and
-  `tmk_remap` route clean with positive slack at both corners, `tmk_remap` on
-  an earlier tree. `tmk_vagg_lane` missed hold at the clock tree on its first
+- Layout closure is shown for only part of the block: `tmk_rd`,
+  `tmk_sel_finish` and `tmk_remap` route clean with positive slack at both
+  corners, `tmk_remap` on an earlier tree. `tmk_vagg_lane` missed hold at the clock tree on its first
   attempt (port-to-flop paths of the right census window, with the port
   delays taken from the clock port), which the SDC fixed by taking port delays
   from the clock at a flop of the unit; its second attempt and a `tmk_regs` run
   on an earlier tree were stopped by the machine's memory in detailed routing,
   after global routing with positive setup and hold slack. `tmk_mesh`,
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post`, `tmk_hagg_lane` and the
-  parts of `tmk_sel` have no finished layout.
+  tree, norm and ring parts of `tmk_sel` have no finished layout.
 - The whole-design timing of `make synth` has no placement: it leaves out wire
   load, the routing between units and the clock tree across units, and it
   times setup at the slow corner only (no hold, and the reset release is timed
