@@ -193,9 +193,11 @@ passed in 211 s, and the four rows are now reported as removed.
   corners, `tmk_remap` on an earlier tree. `tmk_vagg_lane` missed hold at the clock tree on its first
   attempt (port-to-flop paths of the right census window, with the port
   delays taken from the clock port), which the SDC fixed by taking port delays
-  from the clock at a flop of the unit; its second attempt and a `tmk_regs` run
+  from the clock at a flop of the unit. Its second attempt and a `tmk_regs` run
   on an earlier tree were stopped by the machine's memory in detailed routing,
-  after global routing with positive setup and hold slack. `tmk_mesh`,
+  after global routing with positive setup and hold slack (`tmk_vagg_lane`
+  +258 and +39.9 ps, `tmk_regs` +564 and +32.7 ps), and a third attempt was
+  still in detailed routing when the runs were stopped. `tmk_mesh`,
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post`, `tmk_hagg_lane` and the
   tree, norm and ring parts of `tmk_sel` have no finished layout.
 - The whole-design timing of `make synth` has no placement: it leaves out wire
