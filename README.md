@@ -161,12 +161,10 @@ issues), so the whole-block area, the sum of the unit layouts with the lanes
 of `tmk_vagg` and `tmk_hagg` counted sixteen times, is not formed. The sum of
 the synthesized units is in the `make synth` row.
 
-`make ci` last ran end to end on a clone of this tree before the final fixes
-to the ring proof's time limit and to the mutant runner, while layout and
-synthesis runs loaded the machine: 2,930 s, with `formal` (the ring proof hit
-its old 1,500 s limit) and `mutants` (four removed rows whose files are gone
-were flagged) failing there. Both were fixed and rerun alone: `make formal`
-passed in 211 s, and the four rows are now reported as removed.
+`.ci/run` passed on a clean clone of this tree with an empty HOME in 1,605 s
+(lint 344 s, elab 465 s, formal 737 s, test 1,379 s, mutants 1,416 s and
+coverage 1,605 s, side by side); the commits after that run change only the
+README and the design review.
 
 ## Known issues
 
