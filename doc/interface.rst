@@ -246,7 +246,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x544D4B01
+     - 0x544D4B10
      - Block identifier and version
    * - 0x004
      - ``CTRL``
@@ -431,6 +431,18 @@ Command and status bits
      - Bit
      - Name
      - Meaning
+   * - ``ID``
+     - 31:8
+     - BLOCK
+     - 0x544D4B, the letters TMK in ASCII
+   * - ``ID``
+     - 7:4
+     - MAJOR
+     - Major version, 1 in this release
+   * - ``ID``
+     - 3:0
+     - MINOR
+     - Minor version, 0 in this release
    * - ``CTRL``
      - 0
      - START

@@ -29,7 +29,8 @@ module tmk_regs
     output logic           irq_o
 );
 
-  localparam logic [31:0] BlockId = 32'h544D_4B01;
+  // Identifier TMK and version 1.0
+  localparam logic [31:0] BlockId = {24'h544D4B, 4'd1, 4'd0};
 
   // Working registers 0x020 to 0x08C, then the census points 0x100 to 0x15C
   localparam int unsigned ConfigMain = 28;

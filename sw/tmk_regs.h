@@ -113,8 +113,14 @@
 #define TMK_CFG_ERR_CENSUS_COUNT  (1u << 10)
 #define TMK_CFG_ERR_CENSUS_POINT  (1u << 11)
 
+/* ID fields */
+#define TMK_ID_BLOCK_SHIFT        8u
+#define TMK_ID_MAJOR_SHIFT        4u
+#define TMK_ID_MAJOR_MASK         0xF0u
+#define TMK_ID_MINOR_MASK         0x0Fu
+
 /* Reset values */
-#define TMK_ID_VALUE              0x544D4B01u
+#define TMK_ID_VALUE              0x544D4B10u
 #define TMK_STATUS_RESET          0x00000008u
 #define TMK_FRAME_WIDTH_RESET     1280u
 #define TMK_FRAME_HEIGHT_RESET    800u

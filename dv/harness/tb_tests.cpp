@@ -20,7 +20,7 @@ namespace {
 constexpr uint32_t kRegionBase = 0x10000000;
 constexpr uint32_t kRegionSpan = 0x08000000;
 constexpr uint32_t kSlotAlign = 0x100000;
-constexpr uint32_t kIdValue = 0x544D4B01;
+constexpr uint32_t kIdValue = 0x544D4B10;
 constexpr uint32_t kStatusReset = 0x8;
 // Interleaved R beats the fixed memory mode must reach, per read burst
 constexpr uint64_t kFixedReadsPerInterleave = 16;

@@ -280,7 +280,7 @@ module tb_regs;
         12'h103
     };
 
-    check_reg(12'h000, 32'h544D_4B01);
+    check_reg(12'h000, 32'h544D_4B10);
     check_reg(12'h004, 32'h0);
     check_reg(12'h008, 32'h8);
     check_reg(12'h00C, 32'h0);
@@ -318,7 +318,7 @@ module tb_regs;
     write_reg(12'h008, 32'hFFFF_FFFF);
     write_reg(12'h018, 32'h1234);
     write_reg(12'h204, 32'hFFFF_FFFF);
-    check_reg(12'h000, 32'h544D_4B01);
+    check_reg(12'h000, 32'h544D_4B10);
     check_reg(12'h008, 32'h8);
     check_reg(12'h018, 32'h0);
     check_reg(12'h204, 32'h0);
@@ -894,7 +894,7 @@ module tb_regs;
 
     // Reset during an access phase: the read completes after the reset
     fork
-      check_reg(12'h000, 32'h544D_4B01);
+      check_reg(12'h000, 32'h544D_4B10);
       begin
         @(posedge clk);
         @(posedge clk);
