@@ -1,0 +1,217 @@
+=============================
+Temuka-SDE 1.0 release notes
+=============================
+
+Temuka-SDE is a stereo depth engine for one camera pair. It reads a left and a
+right YUV 4:2:0 frame of up to 1280 by 800 pixels over its AXI4 manager port,
+rectifies both through a mesh per camera and matches them with census costs
+aggregated under adaptive colour weights, vertically and then horizontally over
+31 pixels. It writes a disparity plane of 128 levels refined to 1/16 pixel
+(7.4 fixed point, 0xFFFF where the left-right check, the uniqueness test or the
+outside policy marks a pixel invalid) and an 8-bit confidence plane back over
+AXI4. Software programs it through an APB4 window and gets one level
+interrupt. The engine evaluates 16 disparities a cycle on one clock, aimed at
+400 MHz on ASAP7.
+
+Release 1.0 contains every unit of the plan at its final microarchitecture.
+Its ``ID`` register reads 0x544D4B10, that is TMK, major version 1 and minor
+version 0. The interface specification defines the block to the bit, and the
+integration guide says how an SoC places and drives it.
+
+Tested configurations
+=====================
+
+Every top-level test starts the block from random initial state with
+assertions on and compares every output pixel of every frame with the
+fixed-point reference model. The test list of the top-level test plan has 58
+tests, and the hardest units also have testbenches of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Tested
+   * - Frame size
+     - 18 sizes from 16 by 16 to 1280 by 96, among them 320 by 240 and 512 by
+       32, and 16 to 192 columns by 16 to 64 rows in the random draws. One
+       1280 by 800 frame runs outside CI (``make full-frame``).
+   * - Disparity levels
+     - Every multiple of 16 from 16 to 128
+   * - Meshes
+     - Identity, radial lens, vertical shift of up to 40 rows, pointing
+       outside the source, nodes far outside the source, and the identity moved
+       up by one row
+   * - Outside policy
+     - Replicate and invalid
+   * - Memory timing
+     - Ideal memory, random latency of 1 to 160 cycles with 30% READY drops
+       and gaps, and a fixed 100-cycle latency with 25% READY drops. Read data
+       is reordered and interleaved across IDs in the last two. AWREADY waits
+       for WVALID in one test.
+   * - Plane layout
+     - Smallest strides, strides 64 to 256 bytes longer, and bases 64 to 192
+       bytes below a 4 KB boundary
+   * - Census
+     - The default six-point pattern and random patterns of 1 to 24 points
+   * - Weights
+     - The default table and random tables, distance shifts 0, 1 and 2, and 0
+       to 7 in the random draws
+   * - Selection and output
+     - Refinement on and off, uniqueness ratios 0 to 255, confidence gain 0 to
+       3, left-right check off or at threshold 0 or 1, and the median on and
+       off, in every combination with the left-right check
+   * - Scenes
+     - Slanted planes, steps, repeated texture, flat patches, a uniform gray
+       frame and a mixed scene
+   * - Frame sequence
+     - Back-to-back frames with a pending START and a new size, range and
+       scene, held records, overrun, 27 failing configurations and the abort
+       cases of the test plan. ``unit-regs`` adds the cases where two requests
+       meet in one cycle.
+   * - AXI errors
+     - SLVERR and DECERR on R and on B, with and without a pending START, each
+       followed by a correct frame
+   * - Reset
+     - Reset in mid-frame together with the port, and after ABORT and IDLE,
+       each followed by a correct frame
+   * - Random draws
+     - Eight tests of two frames with size, range, scene, meshes and every
+       register drawn from the seed
+   * - Unit testbenches
+     - ``tmk_tcache`` with ``tmk_rd``, ``tmk_mesh``, ``tmk_remap``, ``tmk_lbuf``
+       with ``tmk_cwgt``, ``tmk_vagg`` with ``tmk_hagg``, ``tmk_sel``,
+       ``tmk_post``, ``tmk_regs`` and the RAM wrapper, on named seeds
+
+Results
+=======
+
+The limits are the project's own, from the interface specification and the
+sign-off rules of the README. The figures are those of the README, measured by
+the make target in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 30 20
+
+   * - Figure
+     - Limit
+     - Result
+     - Measured by
+   * - Steady-state cycles per output pixel at 128 levels, identity mesh,
+       100-cycle latency and 25% READY stalls
+     - 8.5
+     - 7.97
+     - ``make test`` (``path_throughput_identity``)
+   * - The same with a mesh moving sources up to 40 rows
+     - 10
+     - 7.97
+     - ``make test`` (``mesh_throughput_vertical``)
+   * - Pixels differing from the fixed-point model
+     - 0
+     - 0 in every compared frame of the list
+     - ``make test``
+   * - Refined pixels more than 1/16 pixel off a double-precision parabola
+     - 0
+     - 0 of 7,357
+     - ``make test`` (``refine_parabola``)
+   * - Valid non-occluded pixels more than one level off, 320 by 240, 64
+       levels, pooled
+     - 6%
+     - 7.78%, missed
+     - ``make test`` (``accuracy_320x240_d64``)
+   * - The same rate above that of the double model (8.05%)
+     - 1 point
+     - -0.27 points
+     - ``make test`` (``accuracy_320x240_d64``)
+   * - Invalid share above that of the double model (17.91%)
+     - 1 point
+     - +0.15 points (18.06%)
+     - ``make test`` (``accuracy_320x240_d64``)
+   * - Cycles of one 1280 by 800 frame
+     - none
+     - not rerun on this tree (8.36 M on an earlier build, bit-exact)
+     - ``make full-frame``
+   * - Lines and branches reached, per unit
+     - 90%
+     - 100% of lines, 100% of branches in every unit but ``tmk_cwgt`` (98.3%)
+     - ``make coverage``
+   * - Cover bins of the test plan reached
+     - every bin
+     - 26 of 26
+     - ``make coverage``
+   * - Proofs
+     - every property proved
+     - read tracker at four IDs and line-buffer ring at 3 by 5 pixels,
+       unbounded, and three mutants proved equivalent
+     - ``make formal``
+   * - Mutant table of deliberate test bugs
+     - every run row killed or proved, at most 2 waived
+     - 43 rows: 28 killed, 3 proved, 2 waived, 10 removed
+     - ``make mutants``
+   * - Whole-design setup slack at 2,500 ps, slow corner, no placement
+     - no negative slack
+     - +953.9 ps, no combinational path through more than one unit
+     - ``make synth``
+   * - Layout of ``tmk_rd``, routed at 2,500 ps
+     - routed, no DRC, no negative slack
+     - clean, setup +1,261 ps, hold +36.9 ps
+     - ``make pnr PNR_UNIT=tmk_rd``
+   * - Layout of ``tmk_sel_finish``
+     - as above
+     - clean, setup +1,132 ps, hold +25.6 ps
+     - ``make pnr PNR_UNIT=tmk_sel_finish``
+   * - Layout of ``tmk_remap``
+     - as above
+     - clean on an earlier tree, setup +1,079 ps, hold +32.4 ps
+     - ``make pnr PNR_UNIT=tmk_remap``
+   * - Layout of ``tmk_regs``, ``tmk_mesh``, ``tmk_tcache``, ``tmk_lbuf``,
+       ``tmk_cwgt``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, ``tmk_post`` and
+       the tree, norm and ring parts of ``tmk_sel``
+     - as above
+     - not laid out
+     - ``make pnr``
+   * - Synthesized netlist in one top-level test, and out of reset from X in
+       Icarus
+     - passes, every control output known
+     - not run, the project has no target for it
+     - none
+   * - Whole CI run
+     - none
+     - 1,605 s, on the tree before ``ID`` took its version field
+     - ``make ci``
+
+The whole design synthesizes to 1,445,132 cells and 455,663 um2 with the RAM
+macros (``make synth``).
+
+Known issues
+============
+
+The README keeps the full list with its figures. In short:
+
+* The accuracy limit is missed (7.78% against 6%). The repeated-texture and
+  flat scenes are ambiguous for a local matcher, and both margins over the
+  double model hold, so the miss does not come from quantization.
+  ``accuracy_320x240_d64`` stays a listed known issue.
+* A pixel whose best cost ties at 0 passes the uniqueness test at any ratio, so
+  flat patches wider than the window come out valid at the lowest tied level.
+* Layout closure is shown for ``tmk_rd``, ``tmk_sel_finish`` and ``tmk_remap``
+  only. The other units have no finished layout, so the whole-block area is
+  not formed.
+* The whole-design timing has no placement and checks setup at the slow
+  corner only.
+* The 1280 by 800 frame was not rerun on this tree.
+* The read-request skid buffers in ``tmk_top`` clear on an abort only, which
+  holds as long as no read client holds a request valid in the cycle of a
+  frame start.
+* The proofs run at one small size each, and their covers search a window of
+  steps only.
+* Two mutants are waived as equivalent by reasoning, ten rows are removed and
+  not run, one equivalence is proved at a 2 KB cache, and ``tmk_regs`` has no
+  row.
+* One branch of ``tmk_cwgt_census`` is not reached, and six exclusions hide
+  branches that Verilator does not count.
+* The column-cyclic horizontal window does not make the lane smaller, and
+  power was not measured.
+* At 32 levels or fewer ``tmk_sel`` and ``tmk_post`` pace the engine slightly
+  slower than one pixel per period. Only 128 levels has a throughput target.
