@@ -8,7 +8,8 @@ under adaptive colour weights, and writes a disparity plane and a confidence
 plane back to memory. Software programs it through an APB4 register window and
 starts one frame at a time. This document is the contract for the RTL, the
 reference model and the tests. Everything seen at the ports, in the registers
-and in memory is defined here, bit for bit.
+and in memory is defined here, bit for bit. It specifies release 1.0 of the
+block, which the ``ID`` register reports as major version 1, minor version 0.
 
 The left image is the reference view. All outputs are in left rectified
 coordinates, and left pixel ``x`` matches right pixel ``x - d``.
