@@ -9,9 +9,9 @@ four pairs (front, rear, left and right) therefore carries four independent
 instances of ``tmk_top``. They share no state, no register and no port, so
 everything below is said for one instance and applies to each of the four.
 
-The behaviour at the ports is specified in the interface specification
-(doc/interface.rst). Sections named in quotes below are sections of it, and
-where this guide is shorter than a section, the section holds.
+The behaviour at the ports is specified in the interface specification.
+Sections named in quotes below are sections of it, and where this guide is
+shorter than a section, the section holds.
 
 Instance
 ========
@@ -24,6 +24,48 @@ own channel structs as long as the field names and widths are those of the
 section "Ports". The RTL is listed in ``rtl/tmk.f`` for simulation and in
 ``syn/tmk_syn.f`` for synthesis, where ``syn/asap7/tmk_ram_sp.sv`` replaces the
 behavioural RAM model with the ASAP7 macro mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``TmkDefaultCfg``
+     - Build-time configuration, one ``tmk_cfg_t`` struct
+   * - ``apb_req_t``, ``apb_rsp_t``
+     - ``tmk_apb_req_t``, ``tmk_apb_rsp_t``
+     - APB4 request and response structs
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``tmk_axi_req_t``, ``tmk_axi_rsp_t``
+     - AXI4 request and response structs
+   * - ``axi_ar_t``, ``axi_r_t``, ``axi_aw_t``, ``axi_w_t``, ``axi_b_t``
+     - ``tmk_axi_ar_t`` and so on
+     - The channel payloads inside the two AXI structs
+
+The fields of ``TmkDefaultCfg`` that show at the ports or in the RAM list
+below are these. The field widths of the unit-boundary structs in ``tmk_pkg``
+are sized from the same values, and the top-level tests, synthesis and layout
+use this configuration only, so an SoC should keep it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``MaxWidth``, ``MaxHeight``, ``MaxDisp``
+     - 1280, 800, 128
+   * - ``CacheBytes``, ``CacheWays``, ``LineBytes``
+     - 16384, 4, 64 (per camera)
+   * - ``ReadIds``
+     - 16
+   * - ``HistoryDepth``
+     - 256 (left-right delay)
+   * - ``AxiAddrWidth``, ``AxiDataWidth``, ``AxiIdWidth``
+     - 32, 128, 4
+   * - ``ApbAddrWidth``
+     - 12
 
 .. list-table::
    :header-rows: 1
@@ -81,6 +123,9 @@ the two rules of section "Reset" for each instance:
 2. software writes ``CTRL.ABORT`` and waits for ``STATUS.IDLE`` before it
    asserts ``rst_ni``. With IDLE set nothing is outstanding on the port and no
    frame can launch.
+
+RAM contents are not reset, and nothing in the block depends on them after
+reset or at a frame launch, so no RAM needs an initialization sequence.
 
 Resetting one instance by either rule leaves the other three running. The
 top-level tests ``reset_port_mid_frame``, ``reset_port_wide_reads`` and
@@ -149,11 +194,30 @@ record give the real figure for a given lens.
 APB4 completer
 --------------
 
-The register window is 4 KB (``paddr[11:0]``) with 32-bit data and byte
-strobes. Every access completes without wait states, ``pprot`` is ignored and
-an offset outside the register map completes with ``pslverr`` (section "APB4
-structs"). Each instance takes its own window, and ``sw/tmk_regs.h`` gives the
-offsets within it.
+The APB port is an APB4 completer with the structs of section "APB4
+structs".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Address
+     - ``paddr[11:0]``, one 4 KB window
+   * - Data
+     - 32 bits, with ``pstrb[3:0]`` selecting the bytes written
+   * - Wait states
+     - None. ``pready`` comes from a flop that is low in reset and high from
+       the first clock edge after it.
+   * - ``pprot``
+     - Ignored
+   * - Errors
+     - An offset outside the register map completes with ``pslverr``, reads
+       zero and writes nothing. A write to a read-only register is ignored
+       without an error.
+
+Each instance takes its own window, and ``sw/tmk_regs.h`` gives the offsets
+within it.
 
 Interrupt
 ---------
@@ -275,8 +339,77 @@ macros. A compiled SRAM of exactly 1280 x 74 would recover it. The aggregation
 ring alone is 87% of the macro area, so its 64 tall macros decide the
 floorplan of ``tmk_lbuf``.
 
+Four instances
+==============
+
+The four instances of a surround-view chip add up as below. The traffic is the
+lower bound worked out above for the AXI port, at 1280 by 800 and 30 frames
+per second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - One instance
+     - Four instances
+   * - AXI4 manager ports, APB4 windows of 4 KB, interrupt lines
+     - 1 each
+     - 4 each
+   * - Read bursts outstanding
+     - at most 16
+     - at most 64
+   * - Write bursts waiting for B
+     - at most 255
+     - at most 1,020
+   * - RAM bits stored
+     - 3,732,224
+     - 14,928,896
+   * - ASAP7 macros
+     - 151
+     - 604
+   * - Macro area, um2
+     - 245,433.5
+     - 981,734
+   * - Average traffic
+     - at least 169 MB/s
+     - at least 0.68 GB/s
+
 Driving the block
 =================
+
+Identification
+--------------
+
+``ID`` at offset 0x000 is a read-only constant, 0x544D4B10 in this release
+(section "Command and status bits").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 31:8
+     - BLOCK
+     - 0x544D4B, the letters TMK in ASCII
+   * - 7:4
+     - MAJOR
+     - 1
+   * - 3:0
+     - MINOR
+     - 0
+
+A driver reads it to check that the window holds a Temuka-SDE and which
+release it is. The read may be the first access after reset, because the
+window answers from the first cycle after reset. ``sw/tmk_regs.h`` gives the
+offset, the field positions and the whole value:
+
+.. code-block:: c
+
+   uint32_t id = rd(TMK_ID);
+   bool found = (id >> TMK_ID_BLOCK_SHIFT) == (TMK_ID_VALUE >> TMK_ID_BLOCK_SHIFT);
+   uint32_t major = (id & TMK_ID_MAJOR_MASK) >> TMK_ID_MAJOR_SHIFT;
+   uint32_t minor = id & TMK_ID_MINOR_MASK;
 
 Frame sequence
 --------------
