@@ -55,12 +55,14 @@ tests, and the hardest units also have testbenches of their own.
    * - Census
      - The default six-point pattern and random patterns of 1 to 24 points
    * - Weights
-     - The default table and random tables, distance shifts 0, 1 and 2, and 0
-       to 7 in the random draws
+     - The default table and random tables, with distance shifts 0, 1 and 2,
+       and shifts up to 7 in the random draws
    * - Selection and output
-     - Refinement on and off, uniqueness ratios 0 to 255, confidence gain 0 to
-       3, left-right check off or at threshold 0 or 1, and the median on and
-       off, in every combination with the left-right check
+     - Refinement on and off. Uniqueness ratios 0, 10, 20, 25 and 40,
+       confidence gains 0 to 3, and the left-right check off or at threshold 0
+       or 1, with ratios up to 255, gains up to 7 and thresholds up to 3 in the
+       random draws. The median on and off, in every combination with the
+       left-right check.
    * - Scenes
      - Slanted planes, steps, repeated texture, flat patches, a uniform gray
        frame and a mixed scene
