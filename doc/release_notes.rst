@@ -41,9 +41,8 @@ tests, and the hardest units also have testbenches of their own.
    * - Meshes
      - Identity, radial lens, vertical shift of up to 40 rows, pointing
        outside the source, nodes far outside the source, and the identity moved
-       up by one row
-   * - Outside policy
-     - Replicate and invalid
+       up by one row. The meshes pointing outside run under both outside
+       policies.
    * - Memory timing
      - Ideal memory, random latency of 1 to 160 cycles with 30% READY drops
        and gaps, and a fixed 100-cycle latency with 25% READY drops. Read data
