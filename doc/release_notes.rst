@@ -13,7 +13,7 @@ AXI4. Software programs it through an APB4 window and gets one level
 interrupt. The engine evaluates 16 disparities a cycle on one clock, aimed at
 400 MHz on ASAP7.
 
-Release 1.0 contains every unit of the plan at its final microarchitecture.
+Release 1.0 contains every unit of the design at its final microarchitecture.
 Its ``ID`` register reads 0x544D4B10, that is TMK, major version 1 and minor
 version 0. The interface specification defines the block to the bit, and the
 integration guide says how an SoC places and drives it.
@@ -22,8 +22,8 @@ Tested configurations
 =====================
 
 Every top-level test starts the block from random initial state with
-assertions on and compares every output pixel of every frame with the
-fixed-point reference model. The test list of the top-level test plan has 58
+assertions on and compares every output pixel of every frame that ends without
+an error cause with the fixed-point reference model. The test list of the top-level test plan has 58
 tests, and the hardest units also have testbenches of their own.
 
 .. list-table::
