@@ -539,10 +539,12 @@ its time limit fails the target. Each target also runs alone.
      - smtbmc, steps 86 to 96
      - Two whole frames, a whole frame after a frame start that dropped words
        already in the ring, and a whole frame after an abort that did
-   * - ``formal-equiv-m022``, ``formal-equiv-m024``
-     - ``tmk_rd`` at the shipping configuration, and the left
+   * - ``formal-equiv-m022``, ``formal-equiv-m024``, ``formal-equiv-m050``
+     - ``tmk_rd`` at the shipping configuration, the left
        ``tmk_tcache_tag`` at a 2 KB cache with the shipping 4 ways (the
-       induction at 16 KB did not finish in 20 minutes)
+       induction at 16 KB did not finish in 20 minutes), and
+       ``tmk_mesh_fetch`` at the shipping configuration with the width held to
+       1280 until the first frame start
      - smtbmc k-induction
      - The mutant equals the original on every output from reset, where a
        payload is compared only in the cycles its valid or push defines it.

@@ -8,6 +8,9 @@ static_assert(TMK_CENSUS_POINT_VALUE(-2, -3) == TMK_CENSUS_POINT0_RESET, "census
 static_assert(TMK_CENSUS_POINT_VALUE(2, 3) == TMK_CENSUS_POINT5_RESET, "census point packing");
 static_assert(((TMK_WEIGHT_TABLE0_RESET >> TMK_WEIGHT_ENTRY_SHIFT(0)) & TMK_WEIGHT_CODE_MASK) == 7u,
               "weight entry 0");
+static_assert(TMK_ID_VALUE >> TMK_ID_BLOCK_SHIFT == 0x544D4Bu, "ID block");
+static_assert((TMK_ID_VALUE & TMK_ID_MAJOR_MASK) >> TMK_ID_MAJOR_SHIFT == 1u, "ID major version");
+static_assert((TMK_ID_VALUE & TMK_ID_MINOR_MASK) == 0u, "ID minor version");
 static_assert(TMK_WEIGHT_ENTRY_REG(29) == 3u && TMK_WEIGHT_ENTRY_SHIFT(29) == 20u, "weight entry 29");
 
 int main() { return 0; }
