@@ -411,4 +411,23 @@ module tmk_top
       .invalid_pixel_o(invalid_pixel)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
+  // The read skids and tmk_rd are not cleared by a frame start, and the clients
+  // reset their tags then. A read of the old frame that is still queued would
+  // be issued in the new one and its beats counted into the new row buffers
+  // and cache lines. A normal frame only ends once every read it needed has
+  // returned, so nothing may be left at that point.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_start && !frame_abort |-> client_req_valid == '0)
+  else $error("tmk_top: read request held into a frame start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_start && !frame_abort |-> rd_req_valid == '0 && (&client_req_ready))
+  else $error("tmk_top: read request left in a skid buffer at a frame start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start |-> rd_idle)
+  else $error("tmk_top: read outstanding at a frame start");
+`endif
+
 endmodule
