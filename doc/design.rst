@@ -151,6 +151,11 @@ units it joins: ``frame_start`` or ``frame_abort`` for the column packets, and
 on a frame start. In the first cycle of ``frame_abort`` its valid may still be
 high, which the consumer ignores as it does every input while it flushes.
 
+The read path must be empty when ``frame_start`` rises, which holds because a
+client requests only data that its frame consumes before the last pixel, and an
+abort flushes the rest. Assertions at the end of ``tmk_top`` check in that cycle
+that no client or read skid holds a valid request and that ``tmk_rd`` is idle.
+
 Read manager clients
 ====================
 

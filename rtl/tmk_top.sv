@@ -413,11 +413,9 @@ module tmk_top
 
   // Assertions
 `ifndef SYNTHESIS
-  // The read skids and tmk_rd are not cleared by a frame start, and the clients
-  // reset their tags then. A read of the old frame that is still queued would
-  // be issued in the new one and its beats counted into the new row buffers
-  // and cache lines. A normal frame only ends once every read it needed has
-  // returned, so nothing may be left at that point.
+  // The read skids and tmk_rd keep their contents across a frame start. A read
+  // of the old frame still queued there would be issued in the new frame, and
+  // its beats would land in the new frame's row buffers and cache lines.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     frame_start && !frame_abort |-> client_req_valid == '0)
   else $error("tmk_top: read request held into a frame start");
