@@ -426,6 +426,25 @@ module tmk_top
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start |-> rd_idle)
   else $error("tmk_top: read outstanding at a frame start");
+
+  // Every read feeds a pixel, so none is requested after the last write
+  // response or an abort. This also catches a stale read that would be issued
+  // and returned between two frames.
+  logic between_frames_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      between_frames_q <= 1'b1;
+    end else if (frame_start) begin
+      between_frames_q <= 1'b0;
+    end else if (frame_done || frame_abort) begin
+      between_frames_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    between_frames_q && !frame_abort |-> client_req_valid == '0 && rd_req_valid == '0)
+  else $error("tmk_top: read request between frames");
 `endif
 
 endmodule
