@@ -153,8 +153,10 @@ high, which the consumer ignores as it does every input while it flushes.
 
 The read path must be empty when ``frame_start`` rises, which holds because a
 client requests only data that its frame consumes before the last pixel, and an
-abort flushes the rest. Assertions at the end of ``tmk_top`` check in that cycle
-that no client or read skid holds a valid request and that ``tmk_rd`` is idle.
+abort flushes the rest. Assertions at the end of ``tmk_top`` check that no
+client or read skid holds a valid request from the last write response or the
+abort of a frame up to the next ``frame_start``, and that ``tmk_rd`` is idle at
+that start.
 
 Read manager clients
 ====================
