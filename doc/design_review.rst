@@ -296,7 +296,8 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        ``regs_abort_cases``, ``err_read_slverr``, ``err_read_decerr_pending``,
        ``reset_port_mid_frame``, ``path_back_to_back_reconfig``,
        ``full_reset_configuration``, ``mesh_radial`` and
-       ``path_throughput_identity``
+       ``path_throughput_identity``, with assertions in ``tmk_top`` that no
+       read is requested between frames or left in a skid at a frame start
    * - F1
      - The same flop FIFO stood in five modules (``tmk_lbuf_fifo``,
        ``tmk_mesh_fifo``, ``tmk_post_fifo``, ``tmk_sel_fifo`` and

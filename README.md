@@ -183,7 +183,8 @@ README and the design review.
   `make model-accuracy-parts` tried the right view on exact normalized sums
   (at most 0.07 points better in any scene) and an unrounded parabola (at most
   0.01 points), and the uniqueness test never rejects at its reset ratio of 0.
-  `accuracy_320x240_d64` stays in `dv/tests/known_issues.txt`.
+  `accuracy_320x240_d64` stays in `dv/tests/known_issues.txt`, and `make
+  model-accuracy`, which is not part of `make ci`, fails on the same limit.
 - A pixel whose best cost ties at 0 passes the uniqueness test at any ratio,
   because the test is a strict comparison, so flat patches larger than the
   window come out valid at the lowest tied disparity. Marking such ties invalid
@@ -208,16 +209,21 @@ README and the design review.
   only in the layout runs). Buffering resizes no gate. The worst paths are
   one-cycle paths from the shadow configuration flops of `tmk_regs`.
 - The read-request skid buffers in `tmk_top` are cleared on an abort only, as
-  `tmk_rd` is. They match the earlier behaviour only as long as no read client
-  holds a request valid in the cycle of a frame start, which the design
-  relied on before as well.
+  `tmk_rd` is, so a frame start relies on finding no read at a client, in a
+  skid or in `tmk_rd`. Assertions at the end of `tmk_top` check this at every
+  frame start and between frames, and it holds on the top-level tests. It is
+  argued, not proved, for every sequence, and only `regs_abort_cases` leaves a
+  read in a skid when an abort starts.
 - The line-buffer ring is proved at one small size only: 3 by 5 pixels on 4
   banks, a window reach of 1 row, a row pad of 1 and a frame pad of 2 columns,
   and a pixel period of 2, under any sequence of resets, frame starts, aborts,
   input gaps and output stalls. The census ring (8 banks, reach 3) and the
   aggregation ring (32 banks, reach 15, periods up to 8) are checked at their
   own sizes only in simulation. Its covers run at full rate and are searched
-  only from step 86 to 96. The read tracker is proved at four IDs.
+  only from step 86 to 96. The read tracker is proved at four IDs, with reset
+  low in the first cycle only, address bits 31:8, tag bits 7:2 and R data bits
+  127:4 tied to zero, and R beats assumed only for outstanding IDs with LAST on
+  the last beat. Its covers are searched to depth 16.
 - Mutants: of the 43 rows, 28 are killed by their tests. Three survivors are
   proved equivalent by induction in a miter: m022 (`make formal-equiv-m022`),
   m024 (`make formal-equiv-m024`, at a 2 KB cache with the shipping four ways,
@@ -234,9 +240,20 @@ README and the design review.
 - Coverage: one branch of `tmk_cwgt_census` (an offset of -4, which only an
   unused census point can hold) is not reached. Six coverage exclusions of
   branches that end in `return` hide what Verilator 5.052 does not count; the
-  functions are exercised by `regs_reset_values` and every compared frame. The
-  sequencing cover bins depend on the harness reading `STATUS` at the right
-  moment.
+  functions are exercised by `regs_reset_values` and every compared frame. Two
+  more exclude points that no legal configuration reaches (a frame height
+  below the window reach in `tmk_lbuf_ring`, and an implicit else in
+  `tmk_sel_finish` whose condition holds in every stage), with reasons in
+  `dv/coverage/exclusions.txt`. Code under `ifndef SYNTHESIS` holds only
+  assertions and is not counted. `make coverage` leaves out the two throughput
+  strips to keep the stage near ten minutes. The sequencing cover bins depend
+  on the harness reading `STATUS` at the right moment.
+- The top-level tests compare the burst and miss counters of a frame record
+  only for frames that are not back to back, because the harness splits the
+  traffic between frames at the rise of `irq_o`. Requests that meet in one
+  cycle of the sequencer are checked only in `unit-regs`, with the units
+  replaced by stubs. The block issues no AXI request before START, so an AXI
+  handshake in the first cycle after reset is offered only by the memory.
 - The 1280x800 frame of `make full-frame` was not rerun on this tree. It ran
   once on an earlier build of the same units: bit-exact, 8.36 M cycles.
 - The census ring reads one column every two cycles at every level count, and
