@@ -149,7 +149,7 @@ RTL of this tree unless the row says otherwise.
 | Line and branch coverage per unit | 100% of lines in every unit; 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
 | Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
 | Proofs | read tracker at four IDs, line-buffer ring at 3x5 pixels on 4 banks, both unbounded; three mutants proved equivalent | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 43 rows: 28 killed, 3 proved equivalent, 2 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
+| Mutant table of deliberate test bugs | 52 rows: 37 killed, 3 proved equivalent, 2 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,445,132 cells, 455,663 um2 with the RAM macros (before buffering) | none | `make synth` |
 | Whole-design setup slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 261,882 endpoints failing, 0 combinational paths through more than one unit (2,301 before the skid buffers) | 0 | `make synth` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
@@ -224,7 +224,7 @@ README and the design review.
   low in the first cycle only, address bits 31:8, tag bits 7:2 and R data bits
   127:4 tied to zero, and R beats assumed only for outstanding IDs with LAST on
   the last beat. Its covers are searched to depth 16.
-- Mutants: of the 43 rows, 28 are killed by their tests. Three survivors are
+- Mutants: of the 52 rows, 37 are killed by their tests. Three survivors are
   proved equivalent by induction in a miter: m022 (`make formal-equiv-m022`),
   m024 (`make formal-equiv-m024`, at a 2 KB cache with the shipping four ways,
   because the induction at 16 KB did not finish in 20 minutes) and m050 (`make
@@ -232,8 +232,10 @@ README and the design review.
   frame start). m010 and m014 stay waived as equivalent by reasoning, without a
   proof. Ten rows are kept as removed and are not run: six lines went with the
   shared FIFOs, three fed only an assertion (m027, m030, m040) and one is an
-  elaboration check that no test can see (m041). `tmk_regs` has no row, and
-  `tmk_vagg` and `tmk_hagg` have one live row each.
+  elaboration check that no test can see (m041). `tmk_regs` has five rows, and
+  `tmk_vagg` and `tmk_hagg` have three live rows each. m065 (a reset value in
+  `tmk_hagg`) is killed only by the configuration assertion of `tmk_hagg`, not
+  by a comparison of `unit-agg`.
 - The column-cyclic horizontal window loads 16 flops per lane and group instead
   of shifting 480, but the lane does not get smaller (24,918 cells against
   24,839), and power was not measured.
