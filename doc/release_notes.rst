@@ -129,9 +129,10 @@ the make target in the last column.
      - 1 point
      - +0.15 points (18.06%)
      - ``make test`` (``accuracy_320x240_d64``)
-   * - Cycles of one 1280 by 800 frame
-     - none
-     - not rerun on this tree (8.36 M on an earlier build, bit-exact)
+   * - One 1280 by 800 frame at 128 levels, radial meshes, random memory
+     - 0 differing pixels, 30 frames per second at 400 MHz
+     - 0 of 1,024,000 pixels differ, 8,268,403 cycles (8.07 a pixel), 48.4
+       frames per second
      - ``make full-frame``
    * - Lines and branches reached, per unit
      - 90%
@@ -201,7 +202,6 @@ The README keeps the full list with its figures. In short:
   not formed.
 * The whole-design timing has no placement and checks setup at the slow
   corner only.
-* The 1280 by 800 frame was not rerun on this tree.
 * The read-request skid buffers in ``tmk_top`` clear on an abort only, which
   holds as long as no read client holds a request valid in the cycle of a
   frame start.
