@@ -98,6 +98,22 @@ proc path_line {path_end} {
     [unit_of $end] [expr {[llength $passed] ? [join $passed ,] : "-"}] $start $end]
 }
 
+# Count a path under its pair of boundary buses, which keeps the slack of the
+# first path found, and keep it as a chain if it passes more than one unit
+proc count_path {pairs_name key path_end} {
+  upvar 1 $pairs_name pairs chains chains
+  if {[dict exists $pairs $key]} {
+    lassign [dict get $pairs $key] paths slack
+  } else {
+    set paths 0
+    set slack [get_property $path_end slack]
+  }
+  dict set pairs $key [list [expr {$paths + 1}] $slack]
+  if {[llength [units_passed $path_end]] > 1} {
+    lappend chains [path_line $path_end]
+  }
+}
+
 if {$mode eq "ports"} {
   # Units below the top, with their data inputs and outputs
   set instances {}
@@ -143,15 +159,7 @@ if {$mode eq "ports"} {
         }
         set previous $pin
       }
-      set key "$from $to"
-      if {![dict exists $pairs $key]} {
-        dict set pairs $key [list 0 [get_property $path_end slack]]
-      }
-      dict set pairs $key [list [expr {[lindex [dict get $pairs $key] 0] + 1}] \
-        [lindex [dict get $pairs $key] 1]]
-      if {[llength [units_passed $path_end]] > 1} {
-        lappend chains [path_line $path_end]
-      }
+      count_path pairs "$from $to" $path_end
     }
     dict for {key data} $pairs {
       puts [format "%s %s %d %.1f" $instance $key {*}$data]
@@ -162,16 +170,8 @@ if {$mode eq "ports"} {
   set inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
   foreach path_end [find_timing_paths -path_delay max -from $inputs -to [all_outputs] \
     -group_path_count $through_paths -endpoint_path_count 1 -unique_paths_to_endpoint] {
-    set key "[bus_of [get_full_name [get_property $path_end startpoint]]] \
-      [bus_of [get_full_name [get_property $path_end endpoint]]]"
-    if {![dict exists $pairs $key]} {
-      dict set pairs $key [list 0 [get_property $path_end slack]]
-    }
-    dict set pairs $key [list [expr {[lindex [dict get $pairs $key] 0] + 1}] \
-      [lindex [dict get $pairs $key] 1]]
-    if {[llength [units_passed $path_end]] > 1} {
-      lappend chains [path_line $path_end]
-    }
+    count_path pairs "[bus_of [get_full_name [get_property $path_end startpoint]]] \
+      [bus_of [get_full_name [get_property $path_end endpoint]]]" $path_end
   }
   dict for {key data} $pairs {
     puts [format "%s %s %d %.1f" $top $key {*}$data]
