@@ -282,8 +282,9 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        credit belongs to exactly one entry in a stage or in the FIFO and that
        no group issues without a free entry.
    * - T1
-     - The whole-design timing found 2,301 combinational paths through more
-       than one unit, each starting at the ``frame_start`` or ``frame_abort``
+     - The whole-design timing listed 2,301 combinational paths through more
+       than one unit (a path is listed once for each unit it passes), each
+       starting at the ``frame_start`` or ``frame_abort``
        logic of ``tmk_regs``: a read client lowered its request on its flush,
        ``tmk_rd`` granted from the valids of all clients, and ``tmk_vagg``
        passed its flush to its ready, which ``tmk_cwgt`` passed on to
