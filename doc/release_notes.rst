@@ -3,28 +3,24 @@ Temuka-SDE 1.0 release notes
 =============================
 
 Temuka-SDE is a stereo depth engine for one camera pair. It reads a left and a
-right YUV 4:2:0 frame of up to 1280 by 800 pixels over its AXI4 manager port,
-rectifies both through a mesh per camera and matches them with census costs
-aggregated under adaptive colour weights, vertically and then horizontally over
-31 pixels. It writes a disparity plane of 128 levels refined to 1/16 pixel
-(7.4 fixed point, 0xFFFF where the left-right check, the uniqueness test or the
-outside policy marks a pixel invalid) and an 8-bit confidence plane back over
-AXI4. Software programs it through an APB4 window and gets one level
-interrupt. The engine evaluates 16 disparities a cycle on one clock, aimed at
-400 MHz on ASAP7.
+right YUV 4:2:0 frame of up to 1280 by 800 pixels over AXI4, rectifies both
+through a mesh per camera, and matches them with census costs aggregated under
+adaptive colour weights over a 31 by 31 window. It writes a 7.4 fixed-point
+disparity plane of 128 levels and an 8-bit confidence plane back over AXI4.
+Software drives it through APB4 registers and one level interrupt. The engine
+evaluates 16 disparities a cycle, aimed at 400 MHz on ASAP7.
 
-Release 1.0 contains every unit of the design at its final microarchitecture.
-Its ``ID`` register reads 0x544D4B10, that is TMK, major version 1 and minor
-version 0. The interface specification defines the block to the bit, and the
-integration guide says how an SoC places and drives it.
+Release 1.0 contains every unit at its final microarchitecture, and its ``ID``
+register reads 0x544D4B10 (TMK, version 1.0). The interface specification
+defines the block, and the integration guide says how an SoC places it.
 
 Tested configurations
 =====================
 
 Every top-level test starts the block from random initial state with
 assertions on and compares every output pixel of every frame that ends without
-an error cause with the fixed-point reference model. The test list of the top-level test plan has 58
-tests, and the hardest units also have testbenches of their own.
+an error cause with the fixed-point reference model. The list of the test plan
+has 58 top-level tests, and ``make test`` runs them with the unit testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -39,10 +35,9 @@ tests, and the hardest units also have testbenches of their own.
    * - Disparity levels
      - Every multiple of 16 from 16 to 128
    * - Meshes
-     - Identity, radial lens, vertical shift of up to 40 rows, pointing
-       outside the source, nodes far outside the source, and the identity moved
-       up by one row. The meshes pointing outside run under both outside
-       policies.
+     - Identity, radial lens, vertical shift of up to 40 rows, the identity
+       moved up by one row, and meshes pointing near and far outside the
+       source under both outside policies
    * - Memory timing
      - Ideal memory, random latency of 1 to 160 cycles with 30% READY drops
        and gaps, and a fixed 100-cycle latency with 25% READY drops. Read data
@@ -57,19 +52,17 @@ tests, and the hardest units also have testbenches of their own.
      - The default table and random tables, with distance shifts 0, 1 and 2,
        and shifts up to 7 in the random draws
    * - Selection and output
-     - Refinement on and off. Uniqueness ratios 0, 10, 20, 25 and 40,
+     - Refinement on and off, uniqueness ratios 0, 10, 20, 25 and 40,
        confidence gains 0 to 3, and the left-right check off or at threshold 0
-       or 1, with ratios up to 255, gains up to 7 and thresholds up to 3 in the
-       random draws. The median on and off, in every combination with the
-       left-right check.
+       or 1 (ratios up to 255, gains up to 7 and thresholds up to 3 in the
+       random draws), crossed with the median on and off
    * - Scenes
      - Slanted planes, steps, repeated texture, flat patches, a uniform gray
        frame and a mixed scene
    * - Frame sequence
      - Back-to-back frames with a pending START and a new size, range and
        scene, held records, overrun, 27 failing configurations and the abort
-       cases of the test plan. ``unit-regs`` adds the cases where two requests
-       meet in one cycle.
+       cases of the test plan
    * - AXI errors
      - SLVERR and DECERR on R and on B, with and without a pending START, each
        followed by a correct frame
@@ -87,9 +80,8 @@ tests, and the hardest units also have testbenches of their own.
 Results
 =======
 
-The limits are the project's own, from the interface specification and the
-sign-off rules of the README. The figures are those of the README, measured by
-the make target in the last column.
+The limits are the specification's. The figures are those of the README, each
+measured by the make target in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -121,13 +113,10 @@ the make target in the last column.
      - 6%
      - 7.78%, missed
      - ``make test`` (``accuracy_320x240_d64``)
-   * - The same rate above that of the double model (8.05%)
-     - 1 point
-     - -0.27 points
-     - ``make test`` (``accuracy_320x240_d64``)
-   * - Invalid share above that of the double model (17.91%)
-     - 1 point
-     - +0.15 points (18.06%)
+   * - The same rate, and the invalid share, above the double model's (8.05%
+       and 17.91%)
+     - 1 point each
+     - -0.27 and +0.15 points
      - ``make test`` (``accuracy_320x240_d64``)
    * - One 1280 by 800 frame at 128 levels, radial meshes, random memory
      - 0 differing pixels, 30 frames per second at 400 MHz
@@ -149,12 +138,21 @@ the make target in the last column.
      - ``make formal``
    * - Mutant table of deliberate test bugs
      - every run row killed or proved, at most 2 waived
-     - 43 rows: 28 killed, 3 proved, 2 waived, 10 removed
+     - 52 rows: 37 killed, 3 proved, 2 waived, 10 removed
      - ``make mutants``
-   * - Whole-design setup slack at 2,500 ps, slow corner, no placement
+   * - Whole design after synthesis, with the RAM macros
+     - none
+     - 1,445,236 cells, 455,685 um2
+     - ``make synth``, run whose port step was stopped
+   * - Whole-design setup and reset-recovery slack at 2,500 ps, slow corner,
+       no placement
      - no negative slack
-     - +953.9 ps, no combinational path through more than one unit
-     - ``make synth``
+     - +942.9 ps, 0 of 271,408 endpoints failing
+     - ``make synth``, the same run
+   * - Combinational paths through more than one unit
+     - 0
+     - 0
+     - ``make synth`` on the tree before the ``ID`` version field
    * - Layout of ``tmk_rd``, routed at 2,500 ps
      - routed, no DRC, no negative slack
      - clean, setup +1,261 ps, hold +36.9 ps
@@ -180,11 +178,9 @@ the make target in the last column.
      - none
    * - Whole CI run
      - none
-     - 1,605 s, on the tree before ``ID`` took its version field
+     - 1,605 s, on the tree before the ``ID`` version field, the read checks
+       in ``tmk_top`` and mutants m058 to m066
      - ``make ci``
-
-The whole design synthesizes to 1,445,132 cells and 455,663 um2 with the RAM
-macros (``make synth``).
 
 Known issues
 ============
@@ -200,19 +196,32 @@ The README keeps the full list with its figures. In short:
 * Layout closure is shown for ``tmk_rd``, ``tmk_sel_finish`` and ``tmk_remap``
   only. The other units have no finished layout, so the whole-block area is
   not formed.
-* The whole-design timing has no placement and checks setup at the slow
-  corner only.
-* The read-request skid buffers in ``tmk_top`` clear on an abort only, which
-  holds as long as no read client holds a request valid in the cycle of a
-  frame start.
-* The proofs run at one small size each, and their covers search a window of
-  steps only.
+* The whole-design timing has no placement, checks no hold and resizes no
+  gate. On the final RTL ``make synth`` was stopped twice for memory in its
+  port step, which finds combinational paths through more than one unit, and
+  that step last passed on the tree before the ``ID`` version field.
+* The read-request skid buffers in ``tmk_top`` clear on an abort only, so a
+  frame start relies on finding the read path empty. Assertions check this in
+  every top-level test, but it is argued rather than proved, and only
+  ``regs_abort_cases`` leaves a read in a skid at an abort.
+* The line-buffer ring is proved at 3 by 5 pixels on 4 banks only, and the
+  read tracker at four IDs with reset in the first cycle only, most address,
+  tag and data bits tied to zero and well-formed R beats assumed. The census
+  and aggregation rings are checked at their own sizes only in simulation, and
+  the covers search a window of steps only.
 * Two mutants are waived as equivalent by reasoning, ten rows are removed and
-  not run, one equivalence is proved at a 2 KB cache, and ``tmk_regs`` has no
-  row.
-* One branch of ``tmk_cwgt_census`` is not reached, and six exclusions hide
-  branches that Verilator does not count.
+  not run, and one equivalence is proved at a 2 KB cache. m065 is killed only
+  by a configuration assertion of ``tmk_hagg``.
+* One branch of ``tmk_cwgt_census`` is not reached. Six exclusions hide
+  branches that Verilator does not count, and two exclude points that no legal
+  configuration reaches. ``make coverage`` leaves out the two throughput strips,
+  and its sequencing bins depend on when the harness reads ``STATUS``.
+* The top-level tests compare the burst and miss counters only for frames that
+  are not back to back. Requests that meet in one cycle of the sequencer are
+  tested only in ``unit-regs``, and an AXI handshake in the first cycle after
+  reset is offered only by the memory.
 * The column-cyclic horizontal window does not make the lane smaller, and
   power was not measured.
-* At 32 levels or fewer ``tmk_sel`` and ``tmk_post`` pace the engine slightly
-  slower than one pixel per period. Only 128 levels has a throughput target.
+* The census ring reads one column every two cycles, and at 32 levels or fewer
+  ``tmk_sel`` and ``tmk_post`` pace the engine slightly slower than one pixel
+  per period. Only 128 levels has a throughput target.
