@@ -1,6 +1,6 @@
-=============================
+==============================
 Temuka-SDE top-level test plan
-=============================
+==============================
 
 The top-level tests run ``tmk_top`` in Verilator inside ``dv/harness/tmk_tb.sv``,
 a wrapper that gives the packed APB and AXI structs flat ports. A C++ harness
@@ -23,12 +23,11 @@ Running the tests
 
 ``make test-top`` builds the harness once into ``build/harness`` and runs
 ``dv/tests/list``. Each line names a test, the features it needs and its
-options. A test runs only when every feature it names is listed in
-``dv/tests/features.txt``. Otherwise it is reported as ``not run: feature X not
-built``, never as a pass. A test listed in ``dv/tests/known_issues.txt`` still
-runs and is reported, but its failure does not fail the target. The log of each
-test is in ``build/harness/logs``. ``make full-frame`` runs one 1280 by 800
-frame outside CI.
+options. A test that needs a feature missing from ``dv/tests/features.txt`` is
+reported as not run, never as a pass. A test listed in
+``dv/tests/known_issues.txt`` still runs and is reported, but its failure does
+not fail the target. The log of each test is in ``build/harness/logs``.
+``make full-frame`` runs one 1280 by 800 frame outside CI.
 
 One test can be run by hand, for example::
 
@@ -99,11 +98,9 @@ and queues writes in AW order, matching W beats that arrive before their AW.
 
 In the ``random`` and ``fixed`` modes the memory picks one of the bursts whose
 latency has passed for every R beat, so beats of different IDs interleave and a
-younger burst can complete first. The ``fixed`` mode differs from ``random``
-only in its constant latency, its stall rate and the absence of gaps, which
-keeps the throughput strips comparable from run to run. A beat counts as
-interleaved when its ID differs from the previous beat's while that earlier
-burst is still unfinished.
+younger burst can complete first. The ``fixed`` mode keeps the throughput
+strips comparable from run to run. A beat counts as interleaved when its ID
+differs from the previous beat's while that earlier burst is still unfinished.
 
 Errors are injected by address range or by burst count, once per rule. A read
 error is given on every beat of the burst, a write error on its B response. The
@@ -151,12 +148,10 @@ Checks in every test
      - every good frame
 
 On a pixel mismatch the harness prints the first eight pixels with the
-configuration, seed, position, expected and actual values. For the first three
-it then prints the model's planes at that pixel (rectified values and source
-positions, census codes, ``d1``, ``C1``, ``C2``, the refinement neighbours, the
-right disparity and left-right result, the pre-median value) and the model's
-cost, vertical and horizontal sums at the model's winner and at the block's,
-with a guess of the stage that differs.
+configuration, seed, expected and actual values. For the first three it adds
+the model's intermediate values at that pixel (rectified values, census codes,
+``d1``, ``C1``, ``C2``, the right disparity, the pre-median value and the sums
+at both winners) and a guess of the stage that differs.
 
 Targets
 =======
@@ -171,14 +166,13 @@ fails above the limit.
 
 Accuracy is measured as the specification's section "Accuracy" defines it, on
 the accuracy scene set below, with every register at its reset value. The
-model's ``count_accuracy`` takes one output plane and the scene's truth and
-occlusion mask, and counts the non-occluded pixels, the bad ones (valid and
-more than one level off) and the invalid ones. The harness counts the block's
-output, the fixed-point model's and the double model's per scene, pools the
-counts and prints one table with the bad rate, the invalid share and the
-strict rate of each. It fails when the block's pooled bad rate or its margins
-over the double model are beyond the specification's limits, and also when the
-frames are not exactly the scene set or a register left its reset value.
+model's ``count_accuracy`` counts the non-occluded, bad and invalid pixels of
+one output plane against the scene's truth and occlusion mask. The harness
+counts the block's output and both models' per scene, pools the counts and
+prints the bad rate, the invalid share and the strict rate of each. It fails
+when the block's pooled bad rate or its margins over the double model are
+beyond the specification's limits, and also when the frames are not exactly
+the scene set or a register left its reset value.
 ``make model-accuracy`` renders the same set through the same code
 (``accuracy_scenes`` in the renderer, ``AccuracyTable`` in the model), prints
 the same table for the fixed-point and the double model, and exits non-zero on
@@ -207,8 +201,9 @@ The seeds are those that the harness draws for frames 0 to 3 of test seed 1
 (``1000 * seed + frame``), so the list entry of the test and the model tool
 render the same pixels. The set is not changed to move a result. The periodic
 scene has periods inside the disparity range and the flat scene has patches
-far wider than the 31-pixel window, which no local matcher resolves. The target counts only the pixels
-that such a matcher gets wrong without marking them invalid.
+far wider than the 31-pixel window, which no local matcher resolves. The target
+counts only the pixels that such a matcher gets wrong without marking them
+invalid.
 
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
@@ -237,7 +232,7 @@ disparity and validity only.
      - Reset value of every register, field masks of the working registers under six patterns, byte strobes, ``pslverr`` and zero data on unmapped offsets, read-only registers ignoring writes, ``CTRL`` reading zero, no START without ``pstrb[0]``, ``irq_o`` low with nothing pending
    * - ``regs_config_checks``
      - regs, path
-     - Each of the twelve configuration checks failed one field at a time (27 variants, limits on both sides): cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access, zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
+     - Each of the twelve configuration checks failed one field at a time (27 variants, limits on both sides), each ending with cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access and zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
    * - ``regs_records_hold``
      - regs, path
      - Two frames without acknowledge, then a START held in HOLD with no traffic and ``SEQ`` unchanged, acknowledge without ``pstrb[0]`` ignored, records unchanged while held, launch after acknowledge, exact counters, ``REC_CYCLES`` within the harness's own count
@@ -292,6 +287,9 @@ disparity and validity only.
    * - ``mesh_extreme_invalid``, ``mesh_extreme_replicate``
      - path, mesh
      - Nodes far outside the source that must not wrap, both policies
+   * - ``mesh_wide_node_rows``
+     - path, mesh
+     - 512 columns with radial meshes under random memory timing, so a node row takes more than one read burst
    * - ``mesh_throughput_vertical``
      - path, mesh
      - Throughput with meshes moving sources up to 40 rows, limit 10 cycles per pixel
@@ -345,10 +343,13 @@ disparity and validity only.
      - An error response in mid-frame, the cause bit, then a correct frame
    * - ``err_read_decerr_pending``, ``err_write_slverr_pending``, ``err_read_burst_count``
      - path, errors
-     - The same with the next START pending: the next frame launches and is correct, and the failed frame's record survives it
+     - The same with the next START pending. The next frame launches and is correct, and the failed frame's record survives it
    * - ``reset_port_mid_frame``
      - path, reset
      - ``rst_ni`` and the port reset together in mid-frame with transactions in flight, APB access in the first cycle after reset, registers back at reset values, then a correct frame
+   * - ``reset_port_wide_reads``
+     - path, reset
+     - The port reset of ``reset_port_mid_frame`` at 320 by 64 with radial meshes under random memory timing
    * - ``reset_abort_idle_reset``
      - path, reset, errors
      - ABORT, wait for ``STATUS.IDLE``, check that nothing is in flight at the memory, then ``rst_ni`` alone and a correct frame
@@ -384,8 +385,7 @@ so that most frames keep most of their pixels valid:
      - 1
 
 Every compared frame prints its valid share (the model's valid pixels over
-W x H) on its ``compare`` line, so a draw that left little to compare shows
-in the log.
+W x H), so a draw that left little to compare shows in the log.
 
 Cover points
 ============
@@ -428,18 +428,20 @@ Functional cover groups
 The corner cases of the requirements are covergroups in
 ``dv/harness/tmk_tb_cover.sv``, a module bound into ``tmk_tb`` in every harness
 build. ``make coverage`` builds the harness with ``--coverage-user``, so the
-bins land in the same coverage data files as the line and branch points.
+bins land in the same coverage data files as the line and branch points, and
+runs the list without the two throughput strips.
 ``tools/coverage_report.py`` reads the merged file, prints every bin with its
 count and the tests that reached it, and fails when a bin of
 ``dv/coverage/cover_bins.txt`` is empty or missing, when the data holds a bin
 that the list does not name, or when any line of the file does not parse.
 
 Bins of ``sequencing_cover`` are sampled at every completed APB read, from the
-port alone. Bins of ``frame_cover`` are sampled once for every frame that
+port alone, so they are reached only when the harness reads ``STATUS`` in the
+right cycles. Bins of ``frame_cover`` are sampled once for every frame that
 passed all its checks (compared with the model, written exactly once, counters
 right). Facts that only the block could see are computed in the harness from
 the reference model's planes and passed in through the exported function
-``tmk_cover_frame``. The recovery bins combine both sides: the module counts
+``tmk_cover_frame``. The recovery bins combine both sides. The module counts
 error responses and resets at the port, and a bin is hit when a correct frame
 follows such an event. Every sampled frame also prints a ``frame cover:`` line
 with its facts, so the bins a test reaches can be read from its log in any
@@ -508,7 +510,7 @@ Formal proofs
 ``make formal`` runs SymbiYosys on small configurations of the two blocks where
 ordering and ownership matter most, and on the mutant table rows that survive
 their tests. Every proof is unbounded. A proof that ends undecided or runs past
-its time limit fails the target. Each target also runs alone.
+its time limit fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -518,9 +520,11 @@ its time limit fails the target. Each target also runs alone.
      - Engine
      - What is proved
    * - ``formal-rd``
-     - ``tmk_rd`` with four read IDs
+     - ``tmk_rd`` with four read IDs, reset low in the first cycle only,
+       address bits 31:8, tag bits 7:2 and R data bits 127:4 tied to zero
      - abc pdr, and smtbmc covers to depth 16
-     - The AR and R rules of the read tracker in ``formal/rd``
+     - The AR and R rules of the read tracker in ``formal/rd``, with R beats
+       assumed only for outstanding IDs and LAST on the last beat
    * - ``formal-lbuf-prove``
      - ``tmk_lbuf_ring`` at 3 by 5 pixels on 4 banks, window reach 1, row pad 1,
        frame pad 2, pixel period 2
@@ -572,8 +576,11 @@ after reset can only be offered by the memory (every READY is high then). A
 START written in the exact cycle a frame ends, an ABORT in the cycle a pending
 start would launch, and an acknowledge in the cycle a record is written are not
 aimed at, because the harness cannot see the cycle a frame ends before
-``irq_o``. The frame ends that the memory model uses to
-split traffic between frames are taken from the rise of ``irq_o``, so reads of a
-frame launched in the cycle after its predecessor ended may be counted to the
-predecessor. The burst counts are therefore compared only for frames that are
-not back to back.
+``irq_o``. ``unit-regs`` drives these cases with the units replaced by stubs.
+The memory model splits traffic between frames at the rise of ``irq_o``, so
+reads of a frame launched in the cycle after its predecessor ended may be
+counted to the predecessor. The burst and miss counters are therefore compared
+only for frames that are not back to back.
+
+The ring is proved at the one size above. The census ring (8 banks, reach 3)
+and the aggregation ring (32 banks, reach 15) run only in simulation.
