@@ -2,11 +2,11 @@
 Temuka-SDE design
 =====================
 
-This document describes how the units of Temuka-SDE fit together: the streams
-between them, their order and the rules that every unit keeps. The behaviour at
-the ports is in the interface specification. The structs named here are in
-``tmk_pkg``. ``tmk_top`` instantiates and wires the units and holds the skid
-buffers between some of them.
+Temuka-SDE is eleven units joined by valid/ready streams, and from the mesh on
+every stream runs in raster order of output pixels. ``tmk_top`` instantiates
+and wires the units and holds the skid buffers between some of them. The
+behaviour at the ports is in the interface specification, and the structs
+named here are in ``tmk_pkg``.
 
 Units and streams
 =================
@@ -31,9 +31,8 @@ Units and streams
                        --horizontal groups--> tmk_sel --left and right
                        results--> tmk_post --> AXI AW/W/B
 
-Every stream is a valid/ready handshake. A producer holds valid and its payload
-until ready, and a consumer may hold ready low at any time. The stream
-structs and their producers are listed below.
+A producer holds valid and its payload until ready, and a consumer may hold
+ready low at any time.
 
 .. list-table::
    :header-rows: 1
@@ -115,8 +114,8 @@ Frame control
 ``tmk_regs`` drives the shadow configuration ``cfg``, the one-cycle
 ``frame_start`` pulse and the ``frame_abort`` level, each from its own flops.
 The shadow takes its new value at the clock edge that raises ``frame_start``
-and holds until the next one, so ``cfg`` is stable for a whole frame. A configuration that fails a check
-never produces ``frame_start``.
+and holds until the next one, so ``cfg`` is stable for a whole frame. A
+configuration that fails a check never produces ``frame_start``.
 
 ``frame_abort`` rises after an error event or a software abort and falls when
 the frame ends. While it is high every unit except ``tmk_rd`` and ``tmk_post``
@@ -151,9 +150,10 @@ units it joins: ``frame_start`` or ``frame_abort`` for the column packets, and
 on a frame start. In the first cycle of ``frame_abort`` its valid may still be
 high, which the consumer ignores as it does every input while it flushes.
 
-The read path must be empty when ``frame_start`` rises, which holds because a
-client requests only data that its frame consumes before the last pixel, and an
-abort flushes the rest. Assertions at the end of ``tmk_top`` check that no
+The read path must be empty when ``frame_start`` rises. We expect it to be,
+because a client requests only data that its frame consumes before the last
+pixel and an abort flushes the rest, but that is an argument and not a proof.
+Assertions at the end of ``tmk_top`` check in every top-level test that no
 client or read skid holds a valid request from the last write response or the
 abort of a frame up to the next ``frame_start``, and that ``tmk_rd`` is idle at
 that start.
