@@ -2,11 +2,9 @@
 Design review
 =====================
 
-The architecture plan was reviewed before any RTL was written. Each finding
-below is a case that the plan, as first written, got wrong. The table gives the
-failing case, its severity, what changed, and the test or run that covers it.
-A row that says "not run yet" names a test that is in the test plan but has
-not passed on the RTL.
+The architecture plan was reviewed before any RTL was written, and the
+finished RTL was read again later. Each row gives a failing case, its
+severity, what changed, and the test or run that covers it.
 
 Plan review
 ===========
@@ -30,9 +28,8 @@ Plan review
      - ``tmk_lbuf`` and ``tmk_cwgt`` add 15 phantom column steps at the frame
        end, ``tmk_hagg`` drops the 15 row -1 outputs, and the census replicates
        edges. Later units drain on ``frame_last``.
-     - Every top-level frame test (``path_16x16_d16`` up to
-       ``path_1280x48_d128_random``) checks the exact byte count and raster
-       order; ``unit-lbuf`` checks the packet count and the phantoms.
+     - Every top-level frame test checks the exact byte count and raster
+       order, and ``unit-lbuf`` checks the packet count and the phantoms.
    * - 2
      - Left-right check at 128 levels with ``d1 = 127``: the right disparity of
        ``x - 127`` left the 128-entry ring long before ``x`` is checked.
@@ -40,8 +37,8 @@ Plan review
      - Final right disparities are a stream of their own into a 256-entry
        history in ``tmk_post``, and a left result waits until its own column
        is final on the right.
-     - ``lr_threshold_zero_d128``, ``lr_default_threshold`` and the
-       ``full_*`` tests; ``unit-post``.
+     - ``lr_threshold_zero_d128``, ``lr_default_threshold``, the ``full_*``
+       tests and ``unit-post``.
    * - 3
      - Line buffer at centre row 100: the writer may fill row 117 into the
        bank of row 85 while the reader still reads it, so a single-port bank
@@ -49,7 +46,7 @@ Plan review
      - medium
      - Pixel period ``P = max(G, 2)`` with a read slot and a write slot per
        bank, reads first and a short write queue.
-     - ``unit-lbuf`` with random stalls at 16 to 128 levels;
+     - ``unit-lbuf`` with random stalls at 16 to 128 levels, and
        ``formal-lbuf``.
    * - 4
      - A 320x240 frame with a 1024-byte disparity stride: a 16-beat burst of
@@ -66,7 +63,7 @@ Plan review
      - high
      - Checks from 16 up, strides of at least one row, census offsets in
        [-3, 3], and reset values that form a legal frame.
-     - ``regs_config_checks`` (each field in turn, then a correct frame);
+     - ``regs_config_checks`` (each field in turn, then a correct frame) and
        ``regs_reset_values``.
    * - 6
      - Abort with ARVALID up and ARREADY low: dropping the VALID breaks AXI,
@@ -75,8 +72,9 @@ Plan review
      - high
      - A request counts as issued from the cycle its VALID rises. Abort blocks
        only new VALIDs, and a burst with its AW up sends all its W beats.
-     - Stability assertions in every unit and in the harness; ``err_*``,
-       ``regs_abort_cases`` and ``unit-post`` aborts with AW up and W owed.
+     - Stability assertions in every unit and in the harness, ``err_*``,
+       ``regs_abort_cases``, and the ``unit-post`` aborts with AW up and W
+       owed.
    * - 7
      - Reset with reads outstanding and an AW owed 11 W beats: after reset the
        block cannot take the old responses or send the owed beats.
@@ -85,8 +83,8 @@ Plan review
        waits for IDLE before reset. The harness drops transactions in flight
        on a port reset and tests both orders.
      - ``reset_port_mid_frame``, ``reset_port_wide_reads`` and
-       ``reset_abort_idle_reset``; an APB read in the first cycle after reset in
-       every test.
+       ``reset_abort_idle_reset``, and an APB read in the first cycle after
+       reset in every test.
    * - 8
      - An error in frame N with a START pending: frame N+1 launches at once
        and overwrites the status of N. A second pending START is merged
@@ -156,8 +154,8 @@ A second reading of the plan against the requirements found four more cases.
        The right flag travels with each final right disparity into the
        history.
      - ``mesh_right_row_outside_lr`` and ``mesh_right_row_outside_nolr``
-       (row -1 exactly as in the case), ``mesh_outside_invalid`` and
-       ``mesh_extreme_invalid``; ``unit-post``.
+       (row -1 exactly as in the case), ``mesh_outside_invalid``,
+       ``mesh_extreme_invalid`` and ``unit-post``.
    * - S2
      - After an abort or an AXI error the fate of a pending START was open. A
        driver that aborts before a reset could see the next frame launch and
@@ -187,7 +185,7 @@ A second reading of the plan against the requirements found four more cases.
 RTL review
 ==========
 
-A review of the finished RTL against the specification found two more faults.
+A reading of the finished RTL against the specification found two more faults.
 Both were fixed at the cause, and each directed case fails on the old RTL.
 
 .. list-table::
@@ -216,14 +214,14 @@ Both were fixed at the cause, and each directed case fails on the old RTL.
      - W beats of a burst may go out from the cycle its AW is raised.
      - ``unit-post`` with AWREADY after WVALID and after the last W beat
 
-Review of the RTL
-=================
+Power, size and repeated logic
+==============================
 
-A reading of the landed RTL looked for power, size and logic written more than
+A later reading of the RTL looked for power, size and logic written more than
 once. The horizontal window moved every stored sum on every group, and the flop
 FIFO, the output credits of the two aggregation units, the burst-length rule
 and the unit testbench build were each written more than once. Each finding
-below was fixed without changing a result: every unit kept its FIFO depths and
+below was fixed without changing a result. Every unit kept its FIFO depths and
 the cycle on which its ready and valid change, so the tests that run through
 the changed units stay bit-exact at the same throughput. The top-level tests
 named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
@@ -258,7 +256,7 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
      - ``unit-agg`` (frames wider than the window at 16 to 128 levels, with
        stalls and an abort) and the top-level tests above, with
        ``path_throughput_identity`` still at 7.97 cycles per pixel
-       (``make test-top HARNESS_ONLY=path_throughput_identity``); an
+       (``make test-top HARNESS_ONLY=path_throughput_identity``), and an
        assertion that the rotated codes belong to the step in process.
    * - C2
      - The total-weight lane of ``tmk_hagg`` was a full lane with storage for
@@ -278,14 +276,14 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
      - low
      - Both use ``tmk_credit_fifo``, which keeps the pipeline valid bits, the
        credits and a ``tmk_fifo``, with the assertions in one place.
-     - ``unit-agg`` and the top-level tests above; assertions that every
+     - ``unit-agg`` and the top-level tests above, with assertions that every
        credit belongs to exactly one entry in a stage or in the FIFO and that
        no group issues without a free entry.
    * - T1
      - The whole-design timing listed 2,301 combinational paths through more
        than one unit (a path is listed once for each unit it passes), each
-       starting at the ``frame_start`` or ``frame_abort``
-       logic of ``tmk_regs``: a read client lowered its request on its flush,
+       starting at the ``frame_start`` or ``frame_abort`` logic of
+       ``tmk_regs``. A read client lowered its request on its flush,
        ``tmk_rd`` granted from the valids of all clients, and ``tmk_vagg``
        passed its flush to its ready, which ``tmk_cwgt`` passed on to
        ``tmk_lbuf``. A per-unit timing run sees none of them.
@@ -293,9 +291,9 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
      - ``frame_abort`` leaves ``tmk_regs`` from its own flop, and ``tmk_top``
        places a ``tmk_skid`` on the column packets and on each read-request
        stream.
-     - ``make synth`` (no chain left, worst slack +953.9 ps);
-       ``regs_abort_cases``, ``err_read_slverr``, ``err_read_decerr_pending``,
-       ``reset_port_mid_frame``, ``path_back_to_back_reconfig``,
+     - ``make synth`` on the tree before the ``ID`` version field (no chain
+       left), ``regs_abort_cases``, ``err_read_slverr``,
+       ``err_read_decerr_pending``, ``reset_port_mid_frame``, ``path_back_to_back_reconfig``,
        ``full_reset_configuration``, ``mesh_radial`` and
        ``path_throughput_identity``, with assertions in ``tmk_top`` that no
        read is requested between frames or left in a skid at a frame start
@@ -316,10 +314,11 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        pop when empty, the count bound and a stable head.
      - ``unit-sel``, ``unit-post``, ``unit-tcache``, ``unit-mesh``,
        ``unit-remap`` and ``unit-lbuf``, which print the same cycle counts
-       as before the change; ``formal-lbuf``; ``path_16x16_d16``,
+       as before the change, ``formal-lbuf``, ``path_16x16_d16``,
        ``mesh_radial``, ``path_1280x48_d128_random``, ``err_read_slverr``,
-       ``full_reset_configuration`` and ``path_throughput_identity``
-       (7.972 cycles per pixel); mutants m055 to m057 in ``tmk_fifo``
+       ``full_reset_configuration``, ``path_throughput_identity`` (7.972
+       cycles per pixel, ``make test-top``) and mutants m055 to m057 in
+       ``tmk_fifo``
    * - F2
      - The mesh fetcher and the write manager each cut a burst of 16-byte
        beats at 16 beats, at the rest of the row and at the 4 KB boundary,
@@ -346,7 +345,7 @@ that are the same or of the same shape. Run after the five FIFO modules were
 replaced, the RTL search found 225 pairs, of which the 60 largest were
 examined, and the testbench search found 35, all of which were examined. Pairs
 inside ``tmk_hagg``, ``tmk_vagg`` and their lanes, in the register testbench
-and in the aggregation testbench are left to the reviews of those units.
+and in the aggregation testbench were not examined.
 
 .. list-table::
    :header-rows: 1
