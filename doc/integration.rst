@@ -9,9 +9,8 @@ four pairs (front, rear, left and right) therefore carries four independent
 instances of ``tmk_top``. They share no state, no register and no port, so
 everything below is said for one instance and applies to each of the four.
 
-The behaviour at the ports is specified in the interface specification.
-Sections named in quotes below are sections of it, and where this guide is
-shorter than a section, the section holds.
+Sections named in quotes below are sections of the interface specification,
+which holds wherever this guide is shorter.
 
 Instance
 ========
@@ -102,7 +101,9 @@ those budgets, or the port needs a register slice.
 The clock sets the frame rate. At the throughput limit of 8.5 cycles per
 output pixel (section "Throughput and latency") a 1280 by 800 frame takes
 8.7 M cycles, so 30 frames per second need at least 261 MHz, and at 400 MHz a
-frame takes 21.8 ms.
+frame takes 21.8 ms. ``make full-frame`` measured 8,268,403 cycles (8.07 a
+pixel) for one frame with radial meshes and random memory latency, which is
+48.4 frames per second at 400 MHz.
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
@@ -139,8 +140,7 @@ AXI4 manager
 ------------
 
 The AXI port is a full AXI4 manager with the channel structs of section
-"AXI4 structs". What it issues and accepts is summarized below, and the
-section remains the definition.
+"AXI4 structs".
 
 .. list-table::
    :header-rows: 1
@@ -235,10 +235,10 @@ Every RAM of the block is an instance of the single-port wrapper
 ``tmk_ram_sp`` (one access per cycle, read data after one cycle, no write
 mask). In the synthesis build, ``syn/asap7/tmk_ram_sp.sv`` keeps a wrapper of
 4,096 bits or fewer in flops and tiles a larger one from the ASAP7 fakeram
-shape whose tiling takes the least area, counting the 2 um placement halo
-on each side of a macro. An SoC on
-another process replaces the body of that one file with its own compiled
-SRAMs. The logical arrays below are what such a replacement must provide.
+shape whose tiling takes the least area, counting the 2 um placement halo on
+each side of a macro. An SoC on another process replaces the body of that one
+file with its own compiled SRAMs. The logical arrays below are what such a
+replacement must provide.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +453,7 @@ pending and handles each DONE like this:
 The block fills the records alternately, so the driver takes them in
 sequence order. ``next_record`` is 0 after reset, because ``SEQ`` resets to 0.
 A driver that never acknowledges gets two frames and then a start held in
-HOLD. The counters of a
-record are listed in section "Frame records".
+HOLD. The counters of a record are listed in section "Frame records".
 
 After an error or an abort
 --------------------------
@@ -501,9 +500,13 @@ Synthesis and layout
 ====================
 
 ``make synth UNIT=<module>`` synthesizes one unit (or ``tmk_top``) against the
-ASAP7 slow corner and times it before placement. ``make pnr PNR_UNIT=<module>``
-takes one unit through the OpenROAD flow with the one configuration
-``syn/pnr/config.mk`` and the one SDC ``syn/pnr/constraint.sdc``, and
+ASAP7 slow corner and times it before placement. The whole design maps to
+1,445,236 cells and 455,685 um2 with the RAM macros, with +942.9 ps of worst
+setup and recovery slack (``make synth``, on a run stopped in its port step).
+
+``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
+the one configuration ``syn/pnr/config.mk`` and the one SDC
+``syn/pnr/constraint.sdc``, and
 ``tools/pnr_check.py`` then fails the run unless every net is routed, the
 router reports no DRC violation and no setup or hold slack is negative at
 either corner. The block is laid out unit by unit, and ``tmk_vagg`` and
