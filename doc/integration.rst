@@ -101,9 +101,8 @@ those budgets, or the port needs a register slice.
 The clock sets the frame rate. At the throughput limit of 8.5 cycles per
 output pixel (section "Throughput and latency") a 1280 by 800 frame takes
 8.7 M cycles, so 30 frames per second need at least 261 MHz, and at 400 MHz a
-frame takes 21.8 ms. ``make full-frame`` measured 8,268,403 cycles (8.07 a
-pixel) for one frame with radial meshes and random memory latency, which is
-48.4 frames per second at 400 MHz.
+frame takes 21.8 ms. ``make full-frame`` measured 8.07 cycles a pixel on one
+frame with radial meshes and random memory latency, 48.4 frames per second.
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
@@ -343,8 +342,7 @@ Four instances
 ==============
 
 The four instances of a surround-view chip add up as below. The traffic is the
-lower bound worked out above for the AXI port, at 1280 by 800 and 30 frames
-per second.
+lower bound worked out above, at 1280 by 800 and 30 frames per second.
 
 .. list-table::
    :header-rows: 1
@@ -400,9 +398,8 @@ Identification
      - 0
 
 A driver reads it to check that the window holds a Temuka-SDE and which
-release it is. The read may be the first access after reset, because the
-window answers from the first cycle after reset. ``sw/tmk_regs.h`` gives the
-offset, the field positions and the whole value:
+release it is, and may do so in the first cycle after reset.
+``sw/tmk_regs.h`` gives the offset, the field positions and the whole value:
 
 .. code-block:: c
 
