@@ -293,9 +293,9 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
        stream.
      - ``make synth`` on the tree before the ``ID`` version field (no chain
        left), ``regs_abort_cases``, ``err_read_slverr``,
-       ``err_read_decerr_pending``, ``reset_port_mid_frame``, ``path_back_to_back_reconfig``,
-       ``full_reset_configuration``, ``mesh_radial`` and
-       ``path_throughput_identity``, with assertions in ``tmk_top`` that no
+       ``err_read_decerr_pending``, ``reset_port_mid_frame``,
+       ``path_back_to_back_reconfig``, ``full_reset_configuration``,
+       ``mesh_radial`` and ``path_throughput_identity``, with assertions in ``tmk_top`` that no
        read is requested between frames or left in a skid at a frame start
    * - F1
      - The same flop FIFO stood in five modules (``tmk_lbuf_fifo``,
