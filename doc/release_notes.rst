@@ -55,7 +55,7 @@ has 58 top-level tests, and ``make test`` runs them with the unit testbenches.
      - Refinement on and off, uniqueness ratios 0, 10, 20, 25 and 40,
        confidence gains 0 to 3, and the left-right check off or at threshold 0
        or 1 (ratios up to 255, gains up to 7 and thresholds up to 3 in the
-       random draws), crossed with the median on and off
+       random draws). The median on and off with the check off and on.
    * - Scenes
      - Slanted planes, steps, repeated texture, flat patches, a uniform gray
        frame and a mixed scene
