@@ -6,7 +6,7 @@ SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap
 # The whole design is mapped unit by unit and lane by lane in separate runs,
 # SYNTH_JOBS at a time, and the netlists are linked under the top for timing.
 # Each part run stays under half a gigabyte, where one run of the whole design
-# would hold all 1.3 million cells and map them one module after the other.
+# would hold all 1.45 million cells and map them one module after the other.
 SYNTH_SPLIT ?= $(if $(filter tmk_top,$(UNIT)),1,0)
 SYNTH_JOBS ?= 4
 # Gain buffering before timing. A split run buffers every part netlist on its

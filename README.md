@@ -53,8 +53,8 @@ fixed-point reference model in `dv/model`.
 - Census with a programmable list of up to 24 points in 7x7, colour weights
   from a programmable table of powers of two with a distance shift, and
   two-pass aggregation over 31x31 with 16 disparities a cycle. The horizontal
-  window is a column-cyclic buffer: a new column is written in place and the
-  weight codes rotate instead of the data.
+  window is a column-cyclic buffer, in which a new column is written in place
+  and the weight codes rotate instead of the data.
 - Winner-takes-all with lowest-index ties, uniqueness ratio, parabola
   refinement to 1/16 pixel, confidence, a right view on weight-normalized costs,
   the left-right check, and the invalid-aware 3x3 median.
@@ -62,9 +62,8 @@ fixed-point reference model in `dv/model`.
   that never cross a row end or 4 KB.
 - Shadowed configuration with a pending START, two acknowledged frame records,
   configuration checks, abort, AXI error handling and per-frame counters.
-- No combinational path from an input to an output runs through more than one
-  unit: skid buffers in `tmk_top` and a registered abort cut the handshakes
-  that used to chain.
+- Skid buffers in `tmk_top` and a registered abort keep every combinational
+  path from an input to an output inside one unit.
 
 The default census pattern has six points at (DX, DY) = (-2, -3), (2, -3),
 (-3, 0), (3, 0), (-2, 3) and (2, 3). The default weight table gives 64 at
@@ -92,7 +91,7 @@ memory over 4,096 bits.
 `make formal` runs the SymbiYosys proofs of the read tracker (`formal/rd`) and
 of the line-buffer ring (`formal/lbuf`, with a Verilator run of the same checks
 as concurrent assertions), and the equivalence proofs of the mutants that
-survive their tests (`formal/equiv`). Every proof is unbounded, and an
+survive their tests (`formal/equiv`). Every proof is unbounded (only the cover searches are bounded), and an
 undecided proof fails. `make coverage` rebuilds the harness with line and
 functional coverage, runs the list without the two throughput strips, fails
 below 90% of lines or branches in any unit and fails when a cover bin of
@@ -138,18 +137,18 @@ RTL of this tree unless the row says otherwise.
 |---|---|---|---|
 | Steady-state cycles per output pixel, 128 levels, identity mesh, 100-cycle latency, 25% ready stalls, read data reordered and interleaved across IDs (rows 16 to 63 of 1280x96) | 7.97 | 8.5 | `make test` (`path_throughput_identity`) |
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
-| Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,243 and 255 of 5,081 bursts; 2,846 and 356 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
+| Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,243 and 255 of 5,081 bursts, and 2,846 and 356 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
 | Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,701 cycles | none | `make test` (`path_throughput_identity`) |
-| One 1280x800 frame at 128 levels, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000; 8,268,403 cycles; 8.07; 48.4 frames per second | 0; 30 frames per second | `make full-frame` |
+| One 1280x800 frame at 128 levels, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000, 8,268,403 cycles, 8.07, 48.4 frames per second | 0; 30 frames per second | `make full-frame` |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, accuracy scene set pooled: valid non-occluded pixels more than one level off | 7.78% (slanted 0.48%, steps 0.50%, periodic 19.01%, flat 11.03%); double model 8.05% (0.52%, 0.57%, 19.97%, 11.08%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
 | Same scenes, non-occluded pixels marked invalid | 18.06% (1.33%, 1.18%, 56.46%, 13.47%); double model 17.91% (1.23%, 1.08%, 56.16%, 13.38%) | double model + 1 point | `make test` (`accuracy_320x240_d64`) |
 | Same scenes, strict rate (invalid or more than one level off) | 25.84% (1.81%, 1.68%, 75.48%, 24.50%); double model 25.96% (1.75%, 1.65%, 76.12%, 24.46%) | none | `make test` (`accuracy_320x240_d64`) |
 | The same three rates of the fixed-point model | 7.78%, 18.06%, 25.84%; double model 8.05%, 17.91%, 25.96% | as above | `make model-accuracy` |
-| Line and branch coverage per unit | 100% of lines in every unit; 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
+| Line and branch coverage per unit | 100% of lines in every unit, and 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
 | Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
-| Proofs | read tracker at four IDs, line-buffer ring at 3x5 pixels on 4 banks, both unbounded; three mutants proved equivalent | every property proved | `make formal` |
+| Proofs | read tracker at four IDs, line-buffer ring at 3x5 pixels on 4 banks, both unbounded, and three mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 52 rows: 37 killed, 3 proved equivalent, 2 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,445,236 cells, 455,685 um2 with the RAM macros (before buffering) | none | `make synth`, run whose port step was stopped (below) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +942.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,408 endpoints failing | 0 | `make synth`, run whose port step was stopped (below) |
@@ -205,9 +204,9 @@ README and the design review.
   still in detailed routing when the runs were stopped. `tmk_mesh`,
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post`, `tmk_hagg_lane` and the
   tree, norm and ring parts of `tmk_sel` have no finished layout.
-- The whole-design timing of `make synth` has no placement: it leaves out wire
-  load, the routing between units and the clock tree across units, and it
-  times setup and reset recovery at the slow corner only (no hold). Buffering
+- The whole-design timing of `make synth` has no placement, so it leaves out
+  wire load, the routing between units and the clock tree across units. It
+  times setup and reset recovery at the slow corner only, with no hold check. Buffering
   resizes no gate. The worst paths are one-cycle paths from the shadow
   configuration flops of `tmk_regs`.
 - `make synth` did not complete on the final RTL. Its run on this tree
@@ -233,7 +232,7 @@ README and the design review.
   low in the first cycle only, address bits 31:8, tag bits 7:2 and R data bits
   127:4 tied to zero, and R beats assumed only for outstanding IDs with LAST on
   the last beat. Its covers are searched to depth 16.
-- Mutants: of the 52 rows, 37 are killed by their tests. Three survivors are
+- Of the 52 mutant rows, 37 are killed by their tests. Three survivors are
   proved equivalent by induction in a miter: m022 (`make formal-equiv-m022`),
   m024 (`make formal-equiv-m024`, at a 2 KB cache with the shipping four ways,
   because the induction at 16 KB did not finish in 20 minutes) and m050 (`make
@@ -248,7 +247,7 @@ README and the design review.
 - The column-cyclic horizontal window loads 16 flops per lane and group instead
   of shifting 480, but the lane does not get smaller (24,918 cells against
   24,839), and power was not measured.
-- Coverage: one branch of `tmk_cwgt_census` (an offset of -4, which only an
+- In `make coverage` one branch of `tmk_cwgt_census` (an offset of -4, which only an
   unused census point can hold) is not reached. Six coverage exclusions of
   branches that end in `return` hide what Verilator 5.052 does not count; the
   functions are exercised by `regs_reset_values` and every compared frame. Two
