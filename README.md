@@ -155,16 +155,41 @@ RTL of this tree unless the row says otherwise.
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` on the tree before the `ID` version field |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
-| Layout of `tmk_rd` at 2,500 ps: 3,842 cells, 514 um2, 44.7% utilization | routed, 0 router DRC violations, setup +1,261 ps (slow corner), hold +36.9 ps (fast corner) | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_rd` |
-| Layout of `tmk_sel_finish`, the refinement and confidence part of `tmk_sel`: 8,002 cells, 1,325 um2, 42.2% utilization | routed, 0 router DRC violations, setup +1,132 ps, hold +25.6 ps | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_sel_finish` |
-| Layout of `tmk_remap`: 13,103 cells, 1,721 um2, 40.3% utilization | routed, 0 router DRC violations, setup +1,079 ps, hold +32.4 ps | routed, no DRC, no negative slack | `make pnr PNR_UNIT=tmk_remap`, on an earlier tree whose output FIFO was written inline |
 
-Every layout runs at the shipping configuration with `syn/pnr/config.mk` and
-`syn/pnr/constraint.sdc`, and `tools/pnr_check.py` reads its figures from the
-flow's reports. The other units have no finished layout yet (see the known
-issues), so the whole-block area, the sum of the unit layouts with the lanes
-of `tmk_vagg` and `tmk_hagg` counted sixteen times, is not formed. The sum of
-the synthesized units is in the `make synth` row.
+### Layout
+
+Each unit is laid out on its own by `make pnr PNR_UNIT=<unit>` at the
+shipping configuration, with `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`
+at 2,500 ps, and `tools/pnr_check.py` reads the figures from the flow's
+reports. A unit passes when every net is routed with 0 router DRC violations
+and has no negative setup slack at the slow corner (WC) and no negative hold
+slack at the fast corner (BC). `tmk_sel` is above what one run holds, so its
+four parts are laid out instead. Cells and area count logic cells and macros,
+without fill, tap and decap cells.
+
+| Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
+|---|---|---|---|---|---|---|---|---|
+| `tmk_regs` | | | | | | | not finished | |
+| `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
+| `tmk_mesh` | | | | | | | not run | |
+| `tmk_remap` | 13,103 | 1,721 | 40.3% | +1,079 | +32.4 | 0 | pass on an earlier tree | measured earlier, before its output FIFO became `tmk_fifo` |
+| `tmk_tcache` (one, with its macros) | | | | | | | not run | |
+| `tmk_lbuf` (with its macros) | | | | | | | not run | |
+| `tmk_cwgt` | | | | | | | not run | |
+| `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, unit RTL unchanged since, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
+| `tmk_hagg_lane` | | | | | | | not finished | |
+| `tmk_post` | | | | | | | not run | |
+| `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | this tree |
+| `tmk_sel_norm` | | | | | | | not run | |
+| `tmk_sel_ring` | | | | | | | not run | |
+| `tmk_sel_finish` | 8,002 | 1,325 | 42.2% | +1,132 | +25.6 | 0 | pass | measured earlier, unit RTL unchanged since |
+
+"Measured earlier, unit RTL unchanged since" means that the source files of
+the unit and of every module it instantiates are the same in this tree, and
+that the SDC differs at most in the parameters of other units. The whole-block area, the
+sum of the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted
+sixteen times, is not formed while units have no layout. The sum of the
+synthesized units is in the `make synth` row.
 
 `.ci/run` passed on a clean clone of this tree with an empty HOME in 1,605 s
 (lint 344 s, elab 465 s, formal 737 s, test 1,379 s, mutants 1,416 s and
