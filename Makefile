@@ -52,6 +52,7 @@ include $(wildcard formal/*/formal.mk)
 -include dv/coverage/coverage.mk
 -include syn/synth.mk
 include syn/pnr/pnr.mk
+include dv/gls/gls.mk
 
 .PHONY: all ci lint test elab formal format format-check mutants clean
 

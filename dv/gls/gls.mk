@@ -1,0 +1,119 @@
+# Gate-level checks of the synthesized tmk_top, outside CI:
+#   make netlist-x     Icarus, reset from an unknown state, control outputs known
+#   make netlist-test  the Verilator harness on the netlist, one top-level test
+#
+# Both take the linked netlist of make synth. It is synthesized when missing,
+# and never rebuilt when the RTL changes, so run make synth after an RTL change.
+# GLS_NETLIST may name another linked netlist of tmk_top.
+GLS_DIR := $(BUILD)/gls
+GLS_SYNTH_NETLIST := $(BUILD)/synth/tmk_top/netlist.v
+GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
+GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GLS_TIME := /usr/bin/time -v
+# Part modules whose outputs are driven unknown instead of simulated, a regular
+# expression on the module name (for example 'tmk_[vh]agg_lane'). An unknown
+# input can only make an output unknown, so a netlist-x pass with parts left
+# unknown holds for the whole netlist. Empty simulates every part.
+GLS_UNKNOWN ?=
+
+# Reset of make netlist-x, in clock cycles
+GLS_RESET_CYCLES ?= 16
+GLS_CHECK_CYCLES ?= 200
+
+# Test of make netlist-test and its wall-clock limit in seconds
+GLS_TEST ?= path_16x16_d16
+GLS_WALL ?= 14400
+GLS_HARNESS_DIR := $(GLS_DIR)/harness
+GLS_HARNESS_BIN := $(GLS_HARNESS_DIR)/tmk_harness
+
+# Wall clock and peak memory from a /usr/bin/time -v report
+gls_usage = $$(sed -n 's/.*Elapsed (wall clock) time[^:]*: //p' $(1)), \
+  $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(1))
+
+.PHONY: netlist-x netlist-test gls-prep gls-force
+
+$(GLS_SYNTH_NETLIST):
+	$(MAKE) --no-print-directory synth-netlist UNIT=tmk_top
+
+# The netlist and the parts left unknown, so that a change of either prepares
+# the copy again
+$(GLS_DIR)/netlist.path: gls-force
+	@mkdir -p $(GLS_DIR)
+	@echo "$(abspath $(GLS_NETLIST)) $(GLS_UNKNOWN)" | cmp -s - $@ || echo "$(abspath $(GLS_NETLIST)) $(GLS_UNKNOWN)" > $@
+
+# Netlist copy with the top renamed, the tmk_top port shim and the macro models
+gls-prep: $(GLS_DIR)/prep.done
+$(GLS_DIR)/prep.done: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST),$(wildcard $(GLS_NETLIST))) \
+  $(GLS_DIR)/netlist.path dv/gls/gls_prep.py
+	@mkdir -p $(GLS_DIR)
+	@rm -f $@
+	@[ -f "$(GLS_NETLIST)" ] || { echo "gls: FAIL $(GLS_NETLIST) missing"; exit 1; }
+	@[ -n "$(GLS_CELLS)" ] || { echo "gls: FAIL ASAP7 cell models missing under $(FLOW_HOME)"; exit 1; }
+	python3 dv/gls/gls_prep.py $(GLS_NETLIST) $(GLS_DIR) $(if $(GLS_UNKNOWN),'$(GLS_UNKNOWN)')
+	@touch $@
+
+# The cells written inline as the primitives of their own models
+$(GLS_DIR)/netlist_gates.v: $(GLS_DIR)/prep.done dv/gls/gls_inline.py
+	@rm -f $@
+	python3 dv/gls/gls_inline.py $(GLS_DIR)/netlist.v $@.tmp $(GLS_CELLS) && mv $@.tmp $@
+
+# tmk_tb with its struct packing written out as plain Verilog for Icarus. A
+# port width that differs from the shim stops the run.
+$(GLS_DIR)/tmk_tb.v: $(GLS_DIR)/prep.done dv/harness/tmk_tb.sv rtl/tmk_pkg.sv
+	@rm -f $@
+	@yosys -q -l $(GLS_DIR)/tmk_tb.log -e "port-width|[Rr]esiz|[Ww]idth" -p "read_verilog -lib $(GLS_DIR)/tmk_top.v; \
+	  read_slang -D SYNTHESIS --ignore-assertions rtl/tmk_pkg.sv dv/harness/tmk_tb.sv --top tmk_tb; \
+	  hierarchy -check -top tmk_tb; proc; opt_clean; write_verilog -noattr $@" > /dev/null 2>&1 \
+	  || { tail -20 $(GLS_DIR)/tmk_tb.log; echo "netlist-x: FAIL tmk_tb translation"; exit 1; }
+
+netlist-x: $(GLS_DIR)/tmk_tb.v $(GLS_DIR)/netlist_gates.v
+	@rm -f $(GLS_DIR)/reset.vvp $(GLS_DIR)/reset.log
+	@echo "netlist-x: $(GLS_NETLIST), $$(wc -l < $(GLS_DIR)/stubbed.txt) parts left unknown"
+	@$(GLS_TIME) -o $(GLS_DIR)/reset_compile.time nice -n 10 iverilog -g2012 -o $(GLS_DIR)/reset.vvp \
+	  -s tmk_gls_reset_tb -P tmk_gls_reset_tb.ResetCycles=$(GLS_RESET_CYCLES) \
+	  -P tmk_gls_reset_tb.CheckCycles=$(GLS_CHECK_CYCLES) dv/gls/tmk_gls_reset_tb.v $(GLS_DIR)/tmk_tb.v \
+	  $(GLS_DIR)/tmk_top.v $(GLS_DIR)/netlist_gates.v $(GLS_DIR)/fakeram.v $(GLS_CELLS) \
+	  > $(GLS_DIR)/reset_compile.log 2>&1 \
+	  || { grep -v "ifnone with an edge-sensitive path\|Timing checks are not supported" \
+	    $(GLS_DIR)/reset_compile.log | tail -20; echo "netlist-x: FAIL iverilog"; exit 1; }
+	@$(GLS_TIME) -o $(GLS_DIR)/reset_run.time nice -n 10 vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
+	  status=$$?; grep "^netlist-x:" $(GLS_DIR)/reset.log | head -40; \
+	  [ $$status -eq 0 ] || { tail -20 $(GLS_DIR)/reset.log; echo "netlist-x: FAIL vvp exit $$status"; exit 1; }
+	@grep -q "^netlist-x: PASS" $(GLS_DIR)/reset.log || { echo "netlist-x: FAIL (see $(GLS_DIR)/reset.log)"; exit 1; }
+	@echo "netlist-x: iverilog $(call gls_usage,$(GLS_DIR)/reset_compile.time), vvp $(call gls_usage,$(GLS_DIR)/reset_run.time)"
+
+# ASAP7 cells written from their Liberty functions for Verilator
+$(GLS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
+	@mkdir -p $(GLS_DIR)
+	@rm -f $@
+	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(GLS_DIR)/cells_liberty.log -c dv/gls/gls_cells.tcl \
+	  > /dev/null 2>&1 || { tail -20 $(GLS_DIR)/cells_liberty.log; echo "netlist-test: FAIL cell models"; exit 1; }
+
+# The harness of make harness, built on the netlist
+GLS_BUILD_JOBS ?= 2
+GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
+  -Wno-lint -Wno-style
+
+$(GLS_HARNESS_BIN): $(GLS_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) \
+  $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
+	@mkdir -p $(GLS_HARNESS_DIR)
+	@rm -f $@
+	@[ ! -s $(GLS_DIR)/stubbed.txt ] || { echo "netlist-test: FAIL parts left unknown (GLS_UNKNOWN)"; exit 1; }
+	@echo "netlist-test: building the harness on $(GLS_NETLIST)"
+	@$(GLS_TIME) -o $(GLS_HARNESS_DIR)/build.time nice -n 10 $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_HARNESS_DIR)/obj \
+	  -o $(CURDIR)/$@ rtl/tmk_pkg.sv $(GLS_DIR)/tmk_top.v $(GLS_DIR)/netlist.v $(GLS_DIR)/fakeram.v \
+	  $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
+	  > $(GLS_HARNESS_DIR)/build.log 2>&1 \
+	  || { grep -E "%Error|error:" $(GLS_HARNESS_DIR)/build.log | head -20; tail -5 $(GLS_HARNESS_DIR)/build.log; \
+	    echo "netlist-test: FAIL harness build"; exit 1; }
+	@echo "netlist-test: build $(call gls_usage,$(GLS_HARNESS_DIR)/build.time)"
+
+netlist-test: $(GLS_HARNESS_BIN)
+	@$(GLS_TIME) -o $(GLS_HARNESS_DIR)/run.time $(GLS_HARNESS_BIN) --list dv/tests/list \
+	  --features dv/tests/features.txt --known dv/tests/known_issues.txt --logs $(GLS_HARNESS_DIR)/logs \
+	  --jobs 1 --wall $(GLS_WALL) --only $(GLS_TEST) | tee $(GLS_HARNESS_DIR)/run.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "netlist-test: FAIL $(GLS_TEST)"; exit 1; }
+	@grep -q "^top-level tests: 1 passed, 0 failed" $(GLS_HARNESS_DIR)/run.log \
+	  || { echo "netlist-test: FAIL $(GLS_TEST) did not pass"; exit 1; }
+	@echo "netlist-test: PASS $(GLS_TEST), run $(call gls_usage,$(GLS_HARNESS_DIR)/run.time)"
