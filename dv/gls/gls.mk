@@ -58,12 +58,12 @@ $(GLS_DIR)/netlist_gates.v: $(GLS_DIR)/prep.done dv/gls/gls_inline.py
 	@rm -f $@
 	python3 dv/gls/gls_inline.py $(GLS_DIR)/netlist.v $@.tmp $(GLS_CELLS) && mv $@.tmp $@
 
-# tmk_tb with its struct packing written out as plain Verilog for Icarus. A
-# port width that differs from the shim stops the run.
+# tmk_tb with its struct packing written out as plain Verilog for Icarus. Its
+# assertions and their default clocking are left out.
 $(GLS_DIR)/tmk_tb.v: $(GLS_DIR)/prep.done dv/harness/tmk_tb.sv rtl/tmk_pkg.sv
 	@rm -f $@
-	@yosys -q -l $(GLS_DIR)/tmk_tb.log -e "port-width|[Rr]esiz|[Ww]idth" -p "read_verilog -lib $(GLS_DIR)/tmk_top.v; \
-	  read_slang -D SYNTHESIS --ignore-assertions rtl/tmk_pkg.sv dv/harness/tmk_tb.sv --top tmk_tb; \
+	@yosys -q -l $(GLS_DIR)/tmk_tb.log -p "read_verilog -lib $(GLS_DIR)/tmk_top.v; \
+	  read_slang -D SYNTHESIS --ignore-assertions --ignore-timing rtl/tmk_pkg.sv dv/harness/tmk_tb.sv --top tmk_tb; \
 	  hierarchy -check -top tmk_tb; proc; opt_clean; write_verilog -noattr $@" > /dev/null 2>&1 \
 	  || { tail -20 $(GLS_DIR)/tmk_tb.log; echo "netlist-x: FAIL tmk_tb translation"; exit 1; }
 
@@ -77,6 +77,8 @@ netlist-x: $(GLS_DIR)/tmk_tb.v $(GLS_DIR)/netlist_gates.v
 	  > $(GLS_DIR)/reset_compile.log 2>&1 \
 	  || { grep -v "ifnone with an edge-sensitive path\|Timing checks are not supported" \
 	    $(GLS_DIR)/reset_compile.log | tail -20; echo "netlist-x: FAIL iverilog"; exit 1; }
+	@# A netlist port whose width differs from the struct that tmk_tb connects
+	@! grep "of module tmk_top expects" $(GLS_DIR)/reset_compile.log || { echo "netlist-x: FAIL port width"; exit 1; }
 	@$(GLS_TIME) -o $(GLS_DIR)/reset_run.time nice -n 10 vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
 	  status=$$?; grep "^netlist-x:" $(GLS_DIR)/reset.log | head -40; \
 	  [ $$status -eq 0 ] || { tail -20 $(GLS_DIR)/reset.log; echo "netlist-x: FAIL vvp exit $$status"; exit 1; }
@@ -90,10 +92,13 @@ $(GLS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
 	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(GLS_DIR)/cells_liberty.log -c dv/gls/gls_cells.tcl \
 	  > /dev/null 2>&1 || { tail -20 $(GLS_DIR)/cells_liberty.log; echo "netlist-test: FAIL cell models"; exit 1; }
 
-# The harness of make harness, built on the netlist
+# The harness of make harness, built on the netlist. Every part module is
+# verilated on its own (--hierarchical, the parts carry hier_block), because
+# Verilator needs about 24 kB for every cell and the whole netlist would take
+# far more memory than the machine has.
 GLS_BUILD_JOBS ?= 2
 GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
-  -Wno-lint -Wno-style
+  --hierarchical -Wno-style
 
 $(GLS_HARNESS_BIN): $(GLS_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) \
   $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
@@ -107,6 +112,9 @@ $(GLS_HARNESS_BIN): $(GLS_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV
 	  > $(GLS_HARNESS_DIR)/build.log 2>&1 \
 	  || { grep -E "%Error|error:" $(GLS_HARNESS_DIR)/build.log | head -20; tail -5 $(GLS_HARNESS_DIR)/build.log; \
 	    echo "netlist-test: FAIL harness build"; exit 1; }
+	@# A netlist port whose width differs from the struct that tmk_tb connects
+	@! grep "%Warning-WIDTH.*tmk_tb.sv.*port connection" $(GLS_HARNESS_DIR)/build.log \
+	  || { rm -f $@; echo "netlist-test: FAIL port width, see $(GLS_HARNESS_DIR)/build.log"; exit 1; }
 	@echo "netlist-test: build $(call gls_usage,$(GLS_HARNESS_DIR)/build.time)"
 
 netlist-test: $(GLS_HARNESS_BIN)

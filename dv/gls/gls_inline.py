@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Netlist copy for Icarus with every ASAP7 cell written inline from its own model.
 
-Icarus needs about 11 kB for every cell instance, so the whole design does not
-fit the machine. A combinational cell becomes one assignment per output, built
-from the gates of its model with the same unknown-value rules, and a flop or
-latch becomes the gates and UDPs of its model with short internal net names.
-The specify blocks are left out, as Icarus does without -gspecify, and the
-delayed copies of the timing checks become the pins they copy.
+Icarus needs about 11 kB for every cell instance with its own scope, which
+puts the whole design far beyond the machine. Written inline, the gates of a
+model become one assignment per output with the same unknown-value rules (an
+and, or or not of an unknown or floating input), and a flop or latch keeps the
+UDPs of its model with their inputs as expressions. The specify blocks are
+left out, as Icarus does without -gspecify, and the delayed copies of the
+timing checks become the pins they copy.
 """
 import re
 import sys
@@ -14,6 +15,9 @@ import sys
 CELL_START = re.compile(r"^\s*([A-Za-z0-9_]+_ASAP7_75t_R)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(")
 PIN = re.compile(r"\.([A-Za-z0-9_]+)\s*\(\s*((?:\\\S+\s)|[^()]*?)\s*\)")
 GATE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_]*)\s*\((.*)\)\s*;\s*$")
+CONSTANT = re.compile(r"1'b[01xz]")
+GATES = ("and", "or", "not", "buf")
+OPERATORS = {"and": " & ", "or": " | "}
 NOTIFIER = "\\gls_notifier "
 
 
@@ -22,8 +26,72 @@ def fail(message):
     sys.exit(1)
 
 
+def compile_cell(cell, directions, wires, gates):
+    """Statements of one cell with {pin} and {local.wire} fields for an instance."""
+    drivers = {}
+    udps = []
+    for primitive, terminals in gates:
+        if primitive in GATES:
+            drivers[terminals[0]] = (primitive, terminals[1:])
+        else:
+            udps.append((primitive, terminals))
+    udp_outputs = {terminals[0] for _, terminals in udps}
+
+    def leaf(name):
+        if name.startswith("delayed_"):
+            name = name[len("delayed_"):]
+        if directions.get(name) == "input":
+            return "{" + name + "}"
+        if name == "notifier":
+            return "{notifier}"
+        if CONSTANT.fullmatch(name):
+            return name
+        if name in udp_outputs:
+            return "{local." + name + "}"
+        return None
+
+    def expand(name, depth=0):
+        term = leaf(name)
+        if term is not None:
+            return term
+        if name not in drivers or depth > 16:
+            fail(f"{cell}: cannot expand {name}")
+        primitive, inputs = drivers[name]
+        terms = [expand(item, depth + 1) for item in inputs]
+        if primitive == "buf":
+            # A buffer turns a floating input into an unknown, as the operators do
+            return terms[0] if CONSTANT.fullmatch(terms[0]) else f"(1'b1 & {terms[0]})"
+        if primitive == "not":
+            return f"~{terms[0]}"
+        return "(" + OPERATORS[primitive].join(terms) + ")"
+
+    # A UDP output that only a buffer copies to a pin drives the pin itself
+    direct = {}
+    for port, direction in directions.items():
+        if direction != "output" or port not in drivers:
+            continue
+        primitive, inputs = drivers[port]
+        if primitive == "buf" and inputs[0] in udp_outputs:
+            users = [t for _, terms in gates for t in terms[1:] if t == inputs[0]]
+            if len(users) == 1 and inputs[0] not in direct:
+                direct[inputs[0]] = port
+
+    statements = []
+    for wire in sorted(udp_outputs - set(direct)):
+        if wire not in wires:
+            fail(f"{cell}: UDP output {wire} not declared")
+        statements.append("wire {local." + wire + "};")
+    for primitive, terminals in udps:
+        output = "{" + direct[terminals[0]] + "}" if terminals[0] in direct else "{local." + terminals[0] + "}"
+        statements.append(f"{primitive} ({', '.join([output] + [expand(t) for t in terminals[1:]])});")
+    for port, direction in directions.items():
+        if direction == "output" and port not in direct.values():
+            statements.append("assign {" + port + "} = " + expand(port) + ";")
+    return statements
+
+
 def read_cells(paths):
-    """Ports and function primitives of every cell model."""
+    """Pin directions and instance statements of every cell model."""
     cells = {}
     for path in paths:
         with open(path, encoding="utf-8") as reader:
@@ -49,46 +117,24 @@ def read_cells(paths):
                 gate = GATE.match(line)
                 if not gate:
                     fail(f"{path}: {name}: unparsed function line '{line}'")
-                terminals = [t.strip() for t in gate.group(2).split(",")]
-                gates.append((gate.group(1), terminals))
-            cells[name] = (directions, wires, gates, expressions(name, directions, wires, gates))
+                gates.append((gate.group(1), [t.strip() for t in gate.group(2).split(",")]))
+            cells[name] = (directions, compile_cell(name, directions, wires, gates))
     return cells
 
 
-OPERATORS = {"and": " & ", "or": " | "}
+class Local:
+    """Short internal net names of one instance."""
 
+    def __init__(self, serial):
+        self.serial = serial
 
-def expressions(cell, directions, wires, gates):
-    """Output expressions of a combinational cell over its input pins, or None for a cell with a UDP."""
-    drivers = {}
-    for primitive, terminals in gates:
-        if primitive not in ("and", "or", "not", "buf"):
-            return None
-        drivers[terminals[0]] = (primitive, terminals[1:])
-
-    def expand(name, depth=0):
-        if name in directions and directions[name] == "input":
-            return "{" + name + "}"
-        if re.fullmatch(r"1'b[01]", name):
-            return name
-        if name not in drivers or depth > 16:
-            fail(f"{cell}: cannot expand {name}")
-        primitive, inputs = drivers[name]
-        terms = [expand(term, depth + 1) for term in inputs]
-        if primitive == "buf":
-            # A buffer turns Z into X, as the operators do
-            return terms[0] if terms[0].startswith("1'b") else f"(1'b1 & {terms[0]})"
-        if primitive == "not":
-            return f"~{terms[0]}"
-        return "(" + OPERATORS[primitive].join(terms) + ")"
-
-    return {port: expand(port) for port, direction in directions.items() if direction == "output"}
+    def __getattr__(self, wire):
+        return f"gls_{self.serial}_{wire}"
 
 
 def inline(instance, cell, pins, cells, serial):
-    """One cell instance as assignments, or as the primitives of its model with short internal net names."""
-    directions, wires, gates, outputs = cells[cell]
-    local = {wire: f"gls_{serial}_{index}" for index, wire in enumerate(wires)}
+    """The statements of one cell instance."""
+    directions, statements = cells[cell]
     lines = []
     nets = {}
     for port, direction in directions.items():
@@ -104,30 +150,8 @@ def inline(instance, cell, pins, cells, serial):
     for port in pins:
         if port not in directions:
             fail(f"{instance} ({cell}): no pin {port}")
-
-    if outputs is not None:
-        for port, expression in outputs.items():
-            lines.append(f"  assign {nets[port]} = {expression.format(**nets)};")
-        return lines
-
-    lines.extend(f"  wire {local[wire]};" for wire in wires)
-
-    def terminal(name):
-        if name.startswith("delayed_"):
-            name = name[len("delayed_"):]
-        if name in nets:
-            return nets[name]
-        if name in local:
-            return local[name]
-        if name == "notifier":
-            return NOTIFIER
-        if re.fullmatch(r"1'b[01xz]", name):
-            return name
-        fail(f"{cell}: unknown terminal {name}")
-        return name
-
-    for primitive, terminals in gates:
-        lines.append(f"  {primitive} ({', '.join(terminal(t) for t in terminals)});")
+    local = Local(serial)
+    lines.extend("  " + statement.format(local=local, notifier=NOTIFIER, **nets) for statement in statements)
     return lines
 
 
@@ -164,14 +188,14 @@ def main():
             cell, instance = match.group(1), match.group(2)
             if cell not in cells:
                 fail(f"{instance}: cell {cell} has no model")
-            pins = {port: net for port, net in PIN.findall(text[match.end() - 1:])}
+            pins = dict(PIN.findall(text[match.end() - 1:]))
             if notifier_due:
                 # Never assigned, so unknown and constant, as in every cell model
                 writer.write(f"  reg {NOTIFIER};\n")
                 notifier_due = False
             writer.write("\n".join(inline(instance, cell, pins, cells, count)) + "\n")
             count += 1
-    print(f"gls: {count} cells written as their model primitives")
+    print(f"gls: {count} cells written inline")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Simulation copy of the synthesized tmk_top with a port shim and fakeram models."""
+import hashlib
 import os
 import re
 import sys
@@ -8,6 +9,7 @@ PLATFORM_VERILOG = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "
 TEMPLATE_MACRO = "fakeram7_256x32"
 PORT_PATTERN = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*;")
 BIT_PATTERN = re.compile(r"^\\([A-Za-z_][A-Za-z0-9_]*)\[(\d+)\]$")
+TOP_PATTERN = re.compile(r"^module\s+tmk_top(?=\s*\()")
 MACRO_PATTERN = re.compile(r"^\s*(fakeram7_(\d+)x(\d+))\s+\S+\s*\(")
 OR_WRITE = "mem[addr_in] <= (wd_in) | (mem[addr_in]);"
 
@@ -32,6 +34,30 @@ def stub_body(header):
     return lines
 
 
+def module_twins(source):
+    """Modules whose text equals that of an earlier module but for the name, each
+    mapped to that earlier module (the horizontal lanes come out of synthesis alike)."""
+    first = {}
+    twins = {}
+    name = None
+    digest = None
+    with open(source, encoding="utf-8") as reader:
+        for line in reader:
+            if line.startswith("module "):
+                name = line.split()[1].split("(")[0]
+                digest = hashlib.sha256(line[len("module ") + len(name):].encode())
+            elif name is not None:
+                digest.update(line.encode())
+                if line.startswith("endmodule"):
+                    key = digest.hexdigest()
+                    if key in first:
+                        twins[name] = first[key]
+                    else:
+                        first[key] = name
+                    name = None
+    return twins
+
+
 def copy_netlist(source, target, stub):
     """Copies the netlist with tmk_top renamed and the modules that match stub left
     unknown, and returns the ports of tmk_top, the macros used and the modules stubbed."""
@@ -41,8 +67,16 @@ def copy_netlist(source, target, stub):
     in_top = False
     top_count = 0
     stub_lines = None
+    twins = module_twins(source)
     with open(source, encoding="utf-8") as reader, open(target, "w", encoding="utf-8") as writer:
         for line in reader:
+            if line.startswith("module ") and line.split()[1].split("(")[0] in twins:
+                while not line.startswith("endmodule"):
+                    line = next(reader)
+                continue
+            words = line.split(None, 1)
+            if words and words[0] in twins:
+                line = line.replace(words[0], twins[words[0]], 1)
             if stub_lines is not None:
                 if line.startswith("endmodule"):
                     writer.writelines(stub_body(stub_lines))
@@ -51,8 +85,9 @@ def copy_netlist(source, target, stub):
                 else:
                     stub_lines.append(line)
                 continue
-            if line.startswith("module tmk_top("):
-                line = "module tmk_top_netlist(" + line[len("module tmk_top("):]
+            top = TOP_PATTERN.match(line)
+            if top:
+                line = "module tmk_top_netlist" + line[top.end():]
                 in_top = True
                 top_count += 1
             elif line.startswith("module ") and stub and re.search(stub, line.split()[1].split("(")[0]):
@@ -64,6 +99,13 @@ def copy_netlist(source, target, stub):
                     writer.write(line)
                 stub_lines = []
                 continue
+            elif line.startswith("module "):
+                # Each part is verilated on its own under --hierarchical
+                writer.write(line)
+                while not line.rstrip().endswith(");"):
+                    line = next(reader)
+                    writer.write(line)
+                line = "/*verilator hier_block*/\n"
             elif in_top:
                 match = PORT_PATTERN.match(line)
                 if match:
@@ -76,7 +118,7 @@ def copy_netlist(source, target, stub):
             writer.write(line)
     if top_count != 1:
         fail(f"{source}: {top_count} modules named tmk_top, expected one")
-    return ports, macros, stubbed
+    return ports, macros, stubbed, twins
 
 
 def group_ports(ports):
@@ -174,7 +216,7 @@ def main():
     if not os.path.exists(netlist):
         fail(f"{netlist}: netlist missing, run make synth first or set GLS_NETLIST")
     os.makedirs(out, exist_ok=True)
-    ports, macros, stubbed = copy_netlist(netlist, os.path.join(out, "netlist.v"), stub)
+    ports, macros, stubbed, twins = copy_netlist(netlist, os.path.join(out, "netlist.v"), stub)
     if stub and not stubbed:
         fail(f"no module matches '{stub}'")
     with open(os.path.join(out, "stubbed.txt"), "w", encoding="utf-8") as writer:
@@ -189,7 +231,7 @@ def main():
             writer.write(macro_model(name, depth, width))
             writer.write("\n")
     print(f"gls: {netlist} prepared, {len(ports)} ports, macros {' '.join(sorted(m[0] for m in macros)) or 'none'}, "
-          f"{len(stubbed)} modules with unknown outputs")
+          f"{len(twins)} modules shared with a twin, {len(stubbed)} modules with unknown outputs")
 
 
 if __name__ == "__main__":
