@@ -11,117 +11,123 @@ GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
 GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 GLS_TIME := /usr/bin/time -v
-# Part modules whose outputs are driven unknown instead of simulated, a regular
-# expression on the module name (for example 'tmk_[vh]agg_lane'). An unknown
-# input can only make an output unknown, so a netlist-x pass with parts left
-# unknown holds for the whole netlist. Empty simulates every part.
-GLS_UNKNOWN ?=
 
 # Reset of make netlist-x, in clock cycles
 GLS_RESET_CYCLES ?= 16
 GLS_CHECK_CYCLES ?= 200
+# Part modules of make netlist-x whose outputs are driven unknown instead of
+# simulated, a regular expression on the module name. With the gates and UDPs
+# of the ASAP7 models an unknown input never makes an output known, so a pass
+# with parts left unknown holds for the whole netlist. The 33 aggregation lanes
+# hold about 1 million of the 1.5 million cells, and Icarus needs about 6.5 kB
+# for every cell, so the whole netlist (GLS_X_UNKNOWN=) takes about 10 GB.
+GLS_X_UNKNOWN ?= tmk_[vh]agg_lane
 
 # Test of make netlist-test and its wall-clock limit in seconds
 GLS_TEST ?= path_16x16_d16
 GLS_WALL ?= 14400
-GLS_HARNESS_DIR := $(GLS_DIR)/harness
-GLS_HARNESS_BIN := $(GLS_HARNESS_DIR)/tmk_harness
+
+GLS_X_DIR := $(GLS_DIR)/x
+GLS_TEST_DIR := $(GLS_DIR)/test
+GLS_HARNESS_BIN := $(GLS_TEST_DIR)/tmk_harness
 
 # Wall clock and peak memory from a /usr/bin/time -v report
-gls_usage = $$(sed -n 's/.*Elapsed (wall clock) time[^:]*: //p' $(1)), \
+gls_usage = $$(awk -F': ' '/Elapsed/ {print $$2}' $(1)), \
   $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(1))
 
-.PHONY: netlist-x netlist-test gls-prep gls-force
+.PHONY: netlist-x netlist-test gls-force
 
 $(GLS_SYNTH_NETLIST):
 	$(MAKE) --no-print-directory synth-netlist UNIT=tmk_top
 
-# The netlist and the parts left unknown, so that a change of either prepares
-# the copy again
-$(GLS_DIR)/netlist.path: gls-force
-	@mkdir -p $(GLS_DIR)
-	@echo "$(abspath $(GLS_NETLIST)) $(GLS_UNKNOWN)" | cmp -s - $@ || echo "$(abspath $(GLS_NETLIST)) $(GLS_UNKNOWN)" > $@
+# Netlist copy with the top renamed, the tmk_top port shim and the macro
+# models, one for each target. The netlist and the parts left unknown are
+# recorded, so that a change of either prepares the copy again.
+$(GLS_X_DIR)/prep.done $(GLS_X_DIR)/netlist.path: GLS_PREP_UNKNOWN = $(GLS_X_UNKNOWN)
+$(GLS_TEST_DIR)/prep.done $(GLS_TEST_DIR)/netlist.path: GLS_PREP_UNKNOWN =
 
-# Netlist copy with the top renamed, the tmk_top port shim and the macro models
-gls-prep: $(GLS_DIR)/prep.done
-$(GLS_DIR)/prep.done: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST),$(wildcard $(GLS_NETLIST))) \
-  $(GLS_DIR)/netlist.path dv/gls/gls_prep.py
-	@mkdir -p $(GLS_DIR)
+$(GLS_X_DIR)/netlist.path $(GLS_TEST_DIR)/netlist.path: gls-force
+	@mkdir -p $(@D)
+	@echo "$(abspath $(GLS_NETLIST)) $(GLS_PREP_UNKNOWN)" | cmp -s - $@ \
+	  || echo "$(abspath $(GLS_NETLIST)) $(GLS_PREP_UNKNOWN)" > $@
+
+$(GLS_X_DIR)/prep.done $(GLS_TEST_DIR)/prep.done: %/prep.done: \
+  $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST),$(wildcard $(GLS_NETLIST))) \
+  %/netlist.path dv/gls/gls_prep.py
 	@rm -f $@
 	@[ -f "$(GLS_NETLIST)" ] || { echo "gls: FAIL $(GLS_NETLIST) missing"; exit 1; }
 	@[ -n "$(GLS_CELLS)" ] || { echo "gls: FAIL ASAP7 cell models missing under $(FLOW_HOME)"; exit 1; }
-	python3 dv/gls/gls_prep.py $(GLS_NETLIST) $(GLS_DIR) $(if $(GLS_UNKNOWN),'$(GLS_UNKNOWN)')
+	python3 dv/gls/gls_prep.py $(GLS_NETLIST) $* $(if $(GLS_PREP_UNKNOWN),'$(GLS_PREP_UNKNOWN)')
 	@touch $@
 
-# The cells written inline as the primitives of their own models
-$(GLS_DIR)/netlist_gates.v: $(GLS_DIR)/prep.done dv/gls/gls_inline.py
+# The cells written inline from their own models
+$(GLS_X_DIR)/netlist_gates.v: $(GLS_X_DIR)/prep.done dv/gls/gls_inline.py
 	@rm -f $@
-	python3 dv/gls/gls_inline.py $(GLS_DIR)/netlist.v $@.tmp $(GLS_CELLS) && mv $@.tmp $@
+	python3 dv/gls/gls_inline.py $(GLS_X_DIR)/netlist.v $@.tmp $(GLS_CELLS) && mv $@.tmp $@
 
 # tmk_tb with its struct packing written out as plain Verilog for Icarus. Its
 # assertions and their default clocking are left out.
-$(GLS_DIR)/tmk_tb.v: $(GLS_DIR)/prep.done dv/harness/tmk_tb.sv rtl/tmk_pkg.sv
+$(GLS_X_DIR)/tmk_tb.v: $(GLS_X_DIR)/prep.done dv/harness/tmk_tb.sv rtl/tmk_pkg.sv
 	@rm -f $@
-	@yosys -q -l $(GLS_DIR)/tmk_tb.log -p "read_verilog -lib $(GLS_DIR)/tmk_top.v; \
+	@yosys -q -l $(GLS_X_DIR)/tmk_tb.log -p "read_verilog -lib $(GLS_X_DIR)/tmk_top.v; \
 	  read_slang -D SYNTHESIS --ignore-assertions --ignore-timing rtl/tmk_pkg.sv dv/harness/tmk_tb.sv --top tmk_tb; \
 	  hierarchy -check -top tmk_tb; proc; opt_clean; write_verilog -noattr $@" > /dev/null 2>&1 \
-	  || { tail -20 $(GLS_DIR)/tmk_tb.log; echo "netlist-x: FAIL tmk_tb translation"; exit 1; }
+	  || { tail -20 $(GLS_X_DIR)/tmk_tb.log; echo "netlist-x: FAIL tmk_tb translation"; exit 1; }
 
-netlist-x: $(GLS_DIR)/tmk_tb.v $(GLS_DIR)/netlist_gates.v
-	@rm -f $(GLS_DIR)/reset.vvp $(GLS_DIR)/reset.log
-	@echo "netlist-x: $(GLS_NETLIST), $$(wc -l < $(GLS_DIR)/stubbed.txt) parts left unknown"
-	@$(GLS_TIME) -o $(GLS_DIR)/reset_compile.time nice -n 10 iverilog -g2012 -o $(GLS_DIR)/reset.vvp \
+netlist-x: $(GLS_X_DIR)/tmk_tb.v $(GLS_X_DIR)/netlist_gates.v
+	@rm -f $(GLS_X_DIR)/reset.vvp $(GLS_X_DIR)/reset.log
+	@echo "netlist-x: $(GLS_NETLIST), $$(wc -l < $(GLS_X_DIR)/stubbed.txt) parts left unknown"
+	@$(GLS_TIME) -o $(GLS_X_DIR)/reset_compile.time nice -n 10 iverilog -g2012 -o $(GLS_X_DIR)/reset.vvp \
 	  -s tmk_gls_reset_tb -P tmk_gls_reset_tb.ResetCycles=$(GLS_RESET_CYCLES) \
-	  -P tmk_gls_reset_tb.CheckCycles=$(GLS_CHECK_CYCLES) dv/gls/tmk_gls_reset_tb.v $(GLS_DIR)/tmk_tb.v \
-	  $(GLS_DIR)/tmk_top.v $(GLS_DIR)/netlist_gates.v $(GLS_DIR)/fakeram.v $(GLS_CELLS) \
-	  > $(GLS_DIR)/reset_compile.log 2>&1 \
+	  -P tmk_gls_reset_tb.CheckCycles=$(GLS_CHECK_CYCLES) dv/gls/tmk_gls_reset_tb.v $(GLS_X_DIR)/tmk_tb.v \
+	  $(GLS_X_DIR)/tmk_top.v $(GLS_X_DIR)/netlist_gates.v $(GLS_X_DIR)/fakeram.v $(GLS_CELLS) \
+	  > $(GLS_X_DIR)/reset_compile.log 2>&1 \
 	  || { grep -v "ifnone with an edge-sensitive path\|Timing checks are not supported" \
-	    $(GLS_DIR)/reset_compile.log | tail -20; echo "netlist-x: FAIL iverilog"; exit 1; }
+	    $(GLS_X_DIR)/reset_compile.log | tail -20; echo "netlist-x: FAIL iverilog"; exit 1; }
 	@# A netlist port whose width differs from the struct that tmk_tb connects
-	@! grep "of module tmk_top expects" $(GLS_DIR)/reset_compile.log || { echo "netlist-x: FAIL port width"; exit 1; }
-	@$(GLS_TIME) -o $(GLS_DIR)/reset_run.time nice -n 10 vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
-	  status=$$?; grep "^netlist-x:" $(GLS_DIR)/reset.log | head -40; \
-	  [ $$status -eq 0 ] || { tail -20 $(GLS_DIR)/reset.log; echo "netlist-x: FAIL vvp exit $$status"; exit 1; }
-	@grep -q "^netlist-x: PASS" $(GLS_DIR)/reset.log || { echo "netlist-x: FAIL (see $(GLS_DIR)/reset.log)"; exit 1; }
-	@echo "netlist-x: iverilog $(call gls_usage,$(GLS_DIR)/reset_compile.time), vvp $(call gls_usage,$(GLS_DIR)/reset_run.time)"
+	@! grep "of module tmk_top expects" $(GLS_X_DIR)/reset_compile.log || { echo "netlist-x: FAIL port width"; exit 1; }
+	@$(GLS_TIME) -o $(GLS_X_DIR)/reset_run.time nice -n 10 vvp -n $(GLS_X_DIR)/reset.vvp > $(GLS_X_DIR)/reset.log 2>&1; \
+	  status=$$?; grep "^netlist-x:" $(GLS_X_DIR)/reset.log | head -40; \
+	  [ $$status -eq 0 ] || { tail -20 $(GLS_X_DIR)/reset.log; echo "netlist-x: FAIL vvp exit $$status"; exit 1; }
+	@grep -q "^netlist-x: PASS" $(GLS_X_DIR)/reset.log || { echo "netlist-x: FAIL (see $(GLS_X_DIR)/reset.log)"; exit 1; }
+	@echo "netlist-x: iverilog $(call gls_usage,$(GLS_X_DIR)/reset_compile.time)," \
+	  "vvp $(call gls_usage,$(GLS_X_DIR)/reset_run.time)"
 
 # ASAP7 cells written from their Liberty functions for Verilator
-$(GLS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
-	@mkdir -p $(GLS_DIR)
+$(GLS_TEST_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
+	@mkdir -p $(@D)
 	@rm -f $@
-	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(GLS_DIR)/cells_liberty.log -c dv/gls/gls_cells.tcl \
-	  > /dev/null 2>&1 || { tail -20 $(GLS_DIR)/cells_liberty.log; echo "netlist-test: FAIL cell models"; exit 1; }
+	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(@D)/cells_liberty.log -c dv/gls/gls_cells.tcl \
+	  > /dev/null 2>&1 || { tail -20 $(@D)/cells_liberty.log; echo "netlist-test: FAIL cell models"; exit 1; }
 
 # The harness of make harness, built on the netlist. Every part module is
 # verilated on its own (--hierarchical, the parts carry hier_block), because
-# Verilator needs about 24 kB for every cell and the whole netlist would take
-# far more memory than the machine has.
+# Verilator needs about 24 kB for every cell and the whole netlist at once
+# would take several times the memory of the machine.
 GLS_BUILD_JOBS ?= 2
 GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
   --hierarchical -Wno-style
 
-$(GLS_HARNESS_BIN): $(GLS_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) \
-  $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
-	@mkdir -p $(GLS_HARNESS_DIR)
+$(GLS_HARNESS_BIN): $(GLS_TEST_DIR)/prep.done $(GLS_TEST_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) \
+  $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
 	@rm -f $@
-	@[ ! -s $(GLS_DIR)/stubbed.txt ] || { echo "netlist-test: FAIL parts left unknown (GLS_UNKNOWN)"; exit 1; }
 	@echo "netlist-test: building the harness on $(GLS_NETLIST)"
-	@$(GLS_TIME) -o $(GLS_HARNESS_DIR)/build.time nice -n 10 $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_HARNESS_DIR)/obj \
-	  -o $(CURDIR)/$@ rtl/tmk_pkg.sv $(GLS_DIR)/tmk_top.v $(GLS_DIR)/netlist.v $(GLS_DIR)/fakeram.v \
-	  $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
-	  > $(GLS_HARNESS_DIR)/build.log 2>&1 \
-	  || { grep -E "%Error|error:" $(GLS_HARNESS_DIR)/build.log | head -20; tail -5 $(GLS_HARNESS_DIR)/build.log; \
+	@$(GLS_TIME) -o $(GLS_TEST_DIR)/build.time nice -n 10 $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_TEST_DIR)/obj \
+	  -o $(CURDIR)/$@ rtl/tmk_pkg.sv $(GLS_TEST_DIR)/tmk_top.v $(GLS_TEST_DIR)/netlist.v $(GLS_TEST_DIR)/fakeram.v \
+	  $(GLS_TEST_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
+	  > $(GLS_TEST_DIR)/build.log 2>&1 \
+	  || { grep -E "%Error|error:" $(GLS_TEST_DIR)/build.log | head -20; tail -5 $(GLS_TEST_DIR)/build.log; \
 	    echo "netlist-test: FAIL harness build"; exit 1; }
 	@# A netlist port whose width differs from the struct that tmk_tb connects
-	@! grep "%Warning-WIDTH.*tmk_tb.sv.*port connection" $(GLS_HARNESS_DIR)/build.log \
-	  || { rm -f $@; echo "netlist-test: FAIL port width, see $(GLS_HARNESS_DIR)/build.log"; exit 1; }
-	@echo "netlist-test: build $(call gls_usage,$(GLS_HARNESS_DIR)/build.time)"
+	@! grep "%Warning-WIDTH.*tmk_tb.sv.*port connection" $(GLS_TEST_DIR)/build.log \
+	  || { rm -f $@; echo "netlist-test: FAIL port width, see $(GLS_TEST_DIR)/build.log"; exit 1; }
+	@echo "netlist-test: build $(call gls_usage,$(GLS_TEST_DIR)/build.time)"
 
 netlist-test: $(GLS_HARNESS_BIN)
-	@$(GLS_TIME) -o $(GLS_HARNESS_DIR)/run.time $(GLS_HARNESS_BIN) --list dv/tests/list \
-	  --features dv/tests/features.txt --known dv/tests/known_issues.txt --logs $(GLS_HARNESS_DIR)/logs \
-	  --jobs 1 --wall $(GLS_WALL) --only $(GLS_TEST) | tee $(GLS_HARNESS_DIR)/run.log; \
+	@$(GLS_TIME) -o $(GLS_TEST_DIR)/run.time $(GLS_HARNESS_BIN) --list dv/tests/list \
+	  --features dv/tests/features.txt --known dv/tests/known_issues.txt --logs $(GLS_TEST_DIR)/logs \
+	  --jobs 1 --wall $(GLS_WALL) --only $(GLS_TEST) | tee $(GLS_TEST_DIR)/run.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "netlist-test: FAIL $(GLS_TEST)"; exit 1; }
-	@grep -q "^top-level tests: 1 passed, 0 failed" $(GLS_HARNESS_DIR)/run.log \
+	@grep -q "^top-level tests: 1 passed, 0 failed" $(GLS_TEST_DIR)/run.log \
 	  || { echo "netlist-test: FAIL $(GLS_TEST) did not pass"; exit 1; }
-	@echo "netlist-test: PASS $(GLS_TEST), run $(call gls_usage,$(GLS_HARNESS_DIR)/run.time)"
+	@echo "netlist-test: PASS $(GLS_TEST), run $(call gls_usage,$(GLS_TEST_DIR)/run.time)"
