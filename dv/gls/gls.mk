@@ -103,7 +103,8 @@ $(GLS_TEST_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
 # The harness of make harness, built on the netlist. Every part module is
 # verilated on its own (--hierarchical, the parts carry hier_block), because
 # Verilator needs about 24 kB for every cell and the whole netlist at once
-# would take several times the memory of the machine.
+# would take several times the memory of the machine. The first pass still
+# reads the whole netlist, and it went past 2.7 GB in under a minute.
 GLS_BUILD_JOBS ?= 2
 GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
   --hierarchical -Wno-style
