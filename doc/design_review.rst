@@ -291,8 +291,7 @@ named in rows C1 to C3 are ``path_16x16_d16``, ``path_80x48_d48``,
      - ``frame_abort`` leaves ``tmk_regs`` from its own flop, and ``tmk_top``
        places a ``tmk_skid`` on the column packets and on each read-request
        stream.
-     - ``make synth`` on the tree before the ``ID`` version field (no chain
-       left), ``regs_abort_cases``, ``err_read_slverr``,
+     - ``make synth`` (no chain left), ``regs_abort_cases``, ``err_read_slverr``,
        ``err_read_decerr_pending``, ``reset_port_mid_frame``,
        ``path_back_to_back_reconfig``, ``full_reset_configuration``,
        ``mesh_radial`` and ``path_throughput_identity``, with assertions in ``tmk_top`` that no

@@ -499,7 +499,7 @@ Synthesis and layout
 ``make synth UNIT=<module>`` synthesizes one unit (or ``tmk_top``) against the
 ASAP7 slow corner and times it before placement. The whole design maps to
 1,445,236 cells and 455,685 um2 with the RAM macros, with +942.9 ps of worst
-setup and recovery slack (``make synth``, on a run stopped in its port step).
+setup and recovery slack (``make synth``).
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC

@@ -143,16 +143,16 @@ measured by the make target in the last column.
    * - Whole design after synthesis, with the RAM macros
      - none
      - 1,445,236 cells, 455,685 um2
-     - ``make synth``, run whose port step was stopped
+     - ``make synth``
    * - Whole-design setup and reset-recovery slack at 2,500 ps, slow corner,
        no placement
      - no negative slack
      - +942.9 ps, 0 of 271,408 endpoints failing
-     - ``make synth``, the same run
+     - ``make synth``
    * - Combinational paths through more than one unit
      - 0
      - 0
-     - ``make synth`` on the tree before the ``ID`` version field
+     - ``make synth``
    * - Layout of ``tmk_rd``, routed at 2,500 ps
      - routed, no DRC, no negative slack
      - clean, setup +1,261 ps, hold +36.9 ps
@@ -197,9 +197,7 @@ The README keeps the full list with its figures. In short:
   only. The other units have no finished layout, so the whole-block area is
   not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
-  gate. On the final RTL ``make synth`` was stopped twice for memory in its
-  port step, which finds combinational paths through more than one unit, and
-  that step last passed on the tree before the ``ID`` version field.
+  gate.
 * The read-request skid buffers in ``tmk_top`` clear on an abort only, so a
   frame start relies on finding the read path empty. Assertions check this in
   every top-level test, but it is argued rather than proved, and only

@@ -150,9 +150,9 @@ RTL of this tree unless the row says otherwise.
 | Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
 | Proofs | read tracker at four IDs, line-buffer ring at 3x5 pixels on 4 banks, both unbounded, and three mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 52 rows: 37 killed, 3 proved equivalent, 2 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
-| Whole design after synthesis, shipping configuration | 1,445,236 cells, 455,685 um2 with the RAM macros (before buffering) | none | `make synth`, run whose port step was stopped (below) |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +942.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,408 endpoints failing | 0 | `make synth`, run whose port step was stopped (below) |
-| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` on the tree before the `ID` version field |
+| Whole design after synthesis, shipping configuration | 1,445,236 cells, 455,685 um2 with the RAM macros (before buffering) | none | `make synth` |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +942.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,408 endpoints failing | 0 | `make synth` |
+| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 
@@ -234,13 +234,12 @@ README and the design review.
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
   resizes no gate. The worst paths are one-cycle paths from the shadow
   configuration flops of `tmk_regs`.
-- `make synth` did not complete on the final RTL. Its run on this tree
-  synthesized, buffered and timed every part (the figures above), and its port
-  step, which lists the combinational paths through units, was stopped twice
-  for the memory that the layout runs held. The port step passed on the tree
-  before the `ID` register's version field, which changes only a constant in
-  `tmk_regs`. That step lists a path once for each unit it passes, so the
-  2,301 paths found before the skid buffers count some paths more than once.
+- The port step of `make synth` lists a path once for each unit it passes, so
+  the 2,301 paths found before the skid buffers count some paths more than
+  once. Its search stops at 2,000 paths for one pair of unit pins
+  (`u_vagg` from `cfg_i` to `pkt_ready_o` reaches it), and a chain through such a
+  pair is still found from the other units it passes. The run on this tree
+  took 1,778 s with a peak of 5.3 GB.
 - The read-request skid buffers in `tmk_top` are cleared on an abort only, as
   `tmk_rd` is, so a frame start relies on finding no read at a client, in a
   skid or in `tmk_rd`. Assertions at the end of `tmk_top` check this at every
