@@ -169,7 +169,7 @@ without fill, tap and decap cells.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | | | | | | | not finished | |
+| `tmk_regs` | 19,449 | 2,706 | 44.3% | +699.6 | +35.1 | 0 | pass | this tree |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
 | `tmk_mesh` | | | | | | | not run | |
 | `tmk_remap` | 13,103 | 1,721 | 40.3% | +1,079 | +32.4 | 0 | pass on an earlier tree | measured earlier, before its output FIFO became `tmk_fifo` |
