@@ -217,18 +217,19 @@ README and the design review.
   in the model alone gave 6.72% bad and 19.15% invalid, still above 6%, and
   would change the uniform-frame behaviour of the specification, so it was not
   applied.
-- Layout closure is shown for only part of the block: `tmk_rd`,
-  `tmk_sel_finish` and `tmk_remap` route clean with positive slack at both
-  corners, `tmk_remap` on an earlier tree. `tmk_vagg_lane` missed hold at the clock tree on its first
-  attempt (port-to-flop paths of the right census window, with the port
-  delays taken from the clock port), which the SDC fixed by taking port delays
-  from the clock at a flop of the unit. Its second attempt and a `tmk_regs` run
-  on an earlier tree were stopped by the machine's memory in detailed routing,
-  after global routing with positive setup and hold slack (`tmk_vagg_lane`
-  +258 and +39.9 ps, `tmk_regs` +564 and +32.7 ps), and a third attempt was
-  still in detailed routing when the runs were stopped. `tmk_mesh`,
-  `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post`, `tmk_hagg_lane` and the
-  tree, norm and ring parts of `tmk_sel` have no finished layout.
+- Layout closure is shown for part of the block only. `tmk_regs`, `tmk_rd`,
+  `tmk_vagg_lane`, `tmk_sel_tree` and `tmk_sel_finish` route clean with
+  positive slack at both corners, and `tmk_remap` did on an earlier tree.
+  `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post` and the norm and ring parts
+  of `tmk_sel` were not run, because detailed routing of a unit of 30,000 to
+  64,000 cells takes one to three hours and 6 to 18 GB here, and the runs of
+  this tree went one or two at a time. So the whole-block area is not formed.
+  `tmk_vagg_lane` missed hold at the clock tree on its first attempt
+  (port-to-flop paths of the right census window, with the port delays taken
+  from the clock port), which the SDC fixed by taking port delays from the
+  clock at a flop of the unit. The detailed routing of `tmk_vagg_lane` and of
+  `tmk_regs` was stopped by the kernel's memory killer while other jobs ran
+  and was rerun from the saved global route of the same run.
 - The whole-design timing of `make synth` has no placement, so it leaves out
   wire load, the routing between units and the clock tree across units. It
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
