@@ -153,24 +153,14 @@ measured by the make target in the last column.
      - 0
      - 0
      - ``make synth``
-   * - Layout of ``tmk_rd``, routed at 2,500 ps
-     - routed, no DRC, no negative slack
-     - clean, setup +1,261 ps, hold +36.9 ps
-     - ``make pnr PNR_UNIT=tmk_rd``
-   * - Layout of ``tmk_sel_finish``
-     - as above
-     - clean, setup +1,132 ps, hold +25.6 ps
-     - ``make pnr PNR_UNIT=tmk_sel_finish``
-   * - Layout of ``tmk_remap``
-     - as above
-     - clean on an earlier tree, setup +1,079 ps, hold +32.4 ps
-     - ``make pnr PNR_UNIT=tmk_remap``
-   * - Layout of ``tmk_regs``, ``tmk_mesh``, ``tmk_tcache``, ``tmk_lbuf``,
-       ``tmk_cwgt``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, ``tmk_post`` and
-       the tree, norm and ring parts of ``tmk_sel``
-     - as above
-     - not laid out
-     - ``make pnr``
+   * - Layout of each unit at 2,500 ps
+     - every net routed, no router DRC violation, no negative setup slack at
+       the slow corner or hold slack at the fast corner
+     - met by ``tmk_regs``, ``tmk_rd``, ``tmk_vagg_lane``, ``tmk_sel_tree``
+       and ``tmk_sel_finish``, and by ``tmk_remap`` on an earlier tree. Not run
+       for ``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt``, ``tmk_post`` and the
+       norm and ring parts of ``tmk_sel``
+     - ``make pnr PNR_UNIT=<unit>``, figures in the README
    * - Synthesized netlist in one top-level test, and out of reset from X in
        Icarus
      - passes, every control output known
@@ -193,9 +183,8 @@ The README keeps the full list with its figures. In short:
   ``accuracy_320x240_d64`` stays a listed known issue.
 * A pixel whose best cost ties at 0 passes the uniqueness test at any ratio, so
   flat patches wider than the window come out valid at the lowest tied level.
-* Layout closure is shown for ``tmk_rd``, ``tmk_sel_finish`` and ``tmk_remap``
-  only. The other units have no finished layout, so the whole-block area is
-  not formed.
+* Layout closure is shown for part of the block only (see the results), so
+  the whole-block area is not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate.
 * The read-request skid buffers in ``tmk_top`` clear on an abort only, so a
