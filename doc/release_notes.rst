@@ -156,8 +156,8 @@ measured by the make target in the last column.
    * - Layout of each unit at 2,500 ps
      - every net routed, no router DRC violation, no negative setup slack at
        the slow corner or hold slack at the fast corner
-     - met by ``tmk_regs``, ``tmk_rd``, ``tmk_vagg_lane``, ``tmk_sel_tree``
-       and ``tmk_sel_finish``, and by ``tmk_remap`` on an earlier tree. Not run
+     - met by ``tmk_regs``, ``tmk_rd``, ``tmk_vagg_lane``, ``tmk_hagg_lane``,
+       ``tmk_sel_tree`` and ``tmk_sel_finish``, and by ``tmk_remap`` on an earlier tree. Not run
        for ``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt``, ``tmk_post`` and the
        norm and ring parts of ``tmk_sel``
      - ``make pnr PNR_UNIT=<unit>``, figures in the README

@@ -177,7 +177,7 @@ without fill, tap and decap cells.
 | `tmk_lbuf` (with its macros) | | | | | | | not run | |
 | `tmk_cwgt` | | | | | | | not run | |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, unit RTL unchanged since, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
-| `tmk_hagg_lane` | | | | | | | not finished | |
+| `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | this tree |
 | `tmk_post` | | | | | | | not run | |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | this tree |
 | `tmk_sel_norm` | | | | | | | not run | |
@@ -218,7 +218,7 @@ README and the design review.
   would change the uniform-frame behaviour of the specification, so it was not
   applied.
 - Layout closure is shown for part of the block only. `tmk_regs`, `tmk_rd`,
-  `tmk_vagg_lane`, `tmk_sel_tree` and `tmk_sel_finish` route clean with
+  `tmk_vagg_lane`, `tmk_hagg_lane`, `tmk_sel_tree` and `tmk_sel_finish` route clean with
   positive slack at both corners, and `tmk_remap` did on an earlier tree.
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post` and the norm and ring parts
   of `tmk_sel` were not run, because detailed routing of a unit of 30,000 to
