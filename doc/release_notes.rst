@@ -10,9 +10,11 @@ disparity plane of 128 levels and an 8-bit confidence plane back over AXI4.
 Software drives it through APB4 registers and one level interrupt. The engine
 evaluates 16 disparities a cycle, aimed at 400 MHz on ASAP7.
 
-Release 1.0 contains every unit at its final microarchitecture, and its ``ID``
+Version 1.0 contains every unit at its final microarchitecture, and its ``ID``
 register reads 0x544D4B10 (TMK, version 1.0). The interface specification
-defines the block, and the integration guide says how an SoC places it.
+defines the block, and the integration guide says how an SoC places it. Two
+sign-off checks are not met yet, the layout of six units and a top-level test
+of the synthesized netlist, so these notes describe a release candidate.
 
 Tested configurations
 =====================

@@ -8,9 +8,12 @@ plane (128 levels) and an 8-bit confidence plane back over AXI4. Software
 programs it through APB4 registers. The engine evaluates 16 disparities a cycle,
 so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 
-This is release 1.0, and the `ID` register reads 0x544D4B10. The
+This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
-results against the limits and the known issues in one page.
+results against the limits and the known issues in one page. Two sign-off
+checks of a release are not met yet: six units have no layout on this tree,
+and the synthesized netlist has not run a top-level test (see the known
+issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
