@@ -156,6 +156,8 @@ RTL of this tree unless the row says otherwise.
 | Whole design after synthesis, shipping configuration | 1,445,236 cells, 455,685 um2 with the RAM macros (before buffering) | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +942.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,408 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 45 min and 3.25 GB | every control output known | `make netlist-x` |
+| `path_16x16_d16` on the synthesized netlist | not run, the Verilator build of the whole netlist needs more memory than this machine has | pass | `make netlist-test` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 
@@ -194,10 +196,13 @@ sum of the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted
 sixteen times, is not formed while units have no layout. The sum of the
 synthesized units is in the `make synth` row.
 
-`.ci/run` passed on a clean clone of this tree with an empty HOME in 1,605 s
-(lint 344 s, elab 465 s, formal 737 s, test 1,379 s, mutants 1,416 s and
-coverage 1,605 s, side by side); the commits after that run change only the
-README and the design review.
+`.ci/run` passed on a clean clone with an empty HOME in 2,439 s, while two
+unit layouts ran beside it (lint 256 s, elab 305 s, formal 386 s, test
+2,129 s, mutants 2,274 s and coverage 2,439 s, side by side). That clone was
+the tree before the layout, netlist and coverage-exclusion figures went into
+the documents. The `tmk_regs` exclusions then moved down one line with the
+version-field comment, and the coverage report, rerun on the data of that
+run, gives the figures above.
 
 ## Known issues
 
@@ -238,6 +243,18 @@ README and the design review.
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
   resizes no gate. The worst paths are one-cycle paths from the shadow
   configuration flops of `tmk_regs`.
+- The synthesized netlist has not run a top-level test. `make netlist-test`
+  exists but was never built here: verilating the 1.14 million distinct cells
+  needs about 27 GB in one piece, and the first pass of a hierarchical build
+  passed 2.7 GB within a minute. `make netlist-x` leaves the aggregation lanes
+  (about 1 million cells) unknown instead of simulating them, because Icarus
+  needs about 6.5 kB a cell. The pass holds for the whole netlist only as far
+  as an unknown input never makes a gate or flop output of the cell models
+  known, which was read from their tables, not proved. It tries one idle input
+  pattern and 200 cycles after reset. The macro models are generated copies
+  that write a whole word (the platform models OR it into the old word), drop
+  a specify block that Icarus rejects, and for four shapes come from the
+  256x32 model.
 - The port step of `make synth` lists a path once for each unit it passes, so
   the 2,301 paths found before the skid buffers count some paths more than
   once. Its search stops at 2,000 paths for one pair of unit pins
