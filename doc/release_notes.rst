@@ -163,15 +163,18 @@ measured by the make target in the last column.
        for ``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt``, ``tmk_post`` and the
        norm and ring parts of ``tmk_sel``
      - ``make pnr PNR_UNIT=<unit>``, figures in the README
-   * - Synthesized netlist in one top-level test, and out of reset from X in
-       Icarus
-     - passes, every control output known
-     - not run, the project has no target for it
-     - none
+   * - Synthesized netlist out of reset from an unknown state in Icarus
+     - every control output known
+     - 8 of 8 known, with the aggregation lanes left unknown
+     - ``make netlist-x``
+   * - Synthesized netlist in one top-level test
+     - passes
+     - not run, the build needs more memory than the machine has
+     - ``make netlist-test``
    * - Whole CI run
      - none
-     - 1,605 s, on the tree before the ``ID`` version field, the read checks
-       in ``tmk_top`` and mutants m058 to m066
+     - 2,439 s beside two layout runs, on the tree before the coverage
+       exclusions of ``tmk_regs`` moved down one line
      - ``make ci``
 
 Known issues
@@ -189,6 +192,10 @@ The README keeps the full list with its figures. In short:
   the whole-block area is not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate.
+* The synthesized netlist has not run a top-level test, because its Verilator
+  build needs more memory than the machine has. The reset check from an
+  unknown state leaves the aggregation lanes unknown and tries one idle input
+  pattern.
 * The read-request skid buffers in ``tmk_top`` clear on an abort only, so a
   frame start relies on finding the read path empty. Assertions check this in
   every top-level test, but it is argued rather than proved, and only
