@@ -104,9 +104,14 @@ and runs the row's test, which must fail.
 
 Other targets: `make full-frame` runs one 1280x800 frame, `make model-accuracy`
 runs the accuracy measurement on the reference models, `make synth`
-synthesizes and times the whole design (or one unit with `UNIT=<module>`), and
+synthesizes and times the whole design (or one unit with `UNIT=<module>`),
 `make pnr PNR_UNIT=<module>` takes one unit through the OpenROAD flow on ASAP7
-with the shared configuration and constraints in `syn/pnr/`.
+with the shared configuration and constraints in `syn/pnr/`, and `make
+netlist-x` and `make netlist-test` run the linked netlist of `make synth`. The
+first resets it from an unknown state in Icarus with the ASAP7 cell models and
+checks that every control output is known. The second runs one top-level test
+of the harness on it against the reference model. None of these is part of
+CI.
 
 `make synth` maps `tmk_top` at the shipping configuration with the RAM macros
 of the wrapper in 46 separate Yosys runs, one for the glue of `tmk_top`, one
