@@ -11,9 +11,9 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues in one page. Two sign-off
-checks of a release are not met yet: six units have no layout on this tree,
-and the synthesized netlist has not run a top-level test (see the known
-issues).
+checks of a release are not met yet: seven units or parts of `tmk_sel` have
+no finished layout and one has it only from an earlier tree, and the
+synthesized netlist has not run a top-level test (see the known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -183,8 +183,8 @@ without fill, tap and decap cells.
 |---|---|---|---|---|---|---|---|---|
 | `tmk_regs` | 19,449 | 2,706 | 44.3% | +699.6 | +35.1 | 0 | pass | this tree |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
-| `tmk_mesh` | | | | | | | not run | |
-| `tmk_remap` | 13,103 | 1,721 | 40.3% | +1,079 | +32.4 | 0 | pass on an earlier tree | measured earlier, before its output FIFO became `tmk_fifo` |
+| `tmk_mesh` | | | | | | | not finished, in detailed routing when the runs were stopped | |
+| `tmk_remap` | 13,103 | 1,721 | 40.3% | +1,079 | +32.4 | 0 | pass on an earlier tree, the rerun on this tree not finished | measured earlier, before its output FIFO became `tmk_fifo` |
 | `tmk_tcache` (one, with its macros) | | | | | | | not run | |
 | `tmk_lbuf` (with its macros) | | | | | | | not run | |
 | `tmk_cwgt` | | | | | | | not run | |
@@ -235,6 +235,8 @@ run, gives the figures above.
 - Layout closure is shown for part of the block only. `tmk_regs`, `tmk_rd`,
   `tmk_vagg_lane`, `tmk_hagg_lane`, `tmk_sel_tree` and `tmk_sel_finish` route clean with
   positive slack at both corners, and `tmk_remap` did on an earlier tree.
+  `tmk_mesh` (23,942 cells after synthesis) and the rerun of `tmk_remap` were
+  in detailed routing when the runs were stopped.
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post` and the norm and ring parts
   of `tmk_sel` were not run, because detailed routing of a unit of 30,000 to
   64,000 cells takes one to three hours and 6 to 18 GB here, and the runs of
