@@ -238,7 +238,7 @@ run, gives the figures above.
   `tmk_mesh` (23,942 cells after synthesis) and the rerun of `tmk_remap` were
   in detailed routing when the runs were stopped.
   `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt`, `tmk_post` and the norm and ring parts
-  of `tmk_sel` were not run, because detailed routing of a unit of 30,000 to
+  of `tmk_sel` were not run, because detailed routing of a unit of 28,000 to
   64,000 cells takes one to three hours and 6 to 18 GB here, and the runs of
   this tree went one or two at a time. So the whole-block area is not formed.
   `tmk_vagg_lane` missed hold at the clock tree on its first attempt
