@@ -19,6 +19,19 @@ def fail(message):
     sys.exit(1)
 
 
+def module_name(line):
+    """Name of the module a 'module' line opens."""
+    return line.split()[1].split("(")[0]
+
+
+def copy_header(line, reader, writer):
+    """Writes a module line and the rest of its port list."""
+    writer.write(line)
+    while not line.rstrip().endswith(");"):
+        line = next(reader)
+        writer.write(line)
+
+
 def stub_body(header):
     """Port declarations of a part module, with every output driven unknown."""
     lines = []
@@ -44,7 +57,7 @@ def module_twins(source):
     with open(source, encoding="utf-8") as reader:
         for line in reader:
             if line.startswith("module "):
-                name = line.split()[1].split("(")[0]
+                name = module_name(line)
                 digest = hashlib.sha256(line[len("module ") + len(name):].encode())
             elif name is not None:
                 digest.update(line.encode())
@@ -70,7 +83,7 @@ def copy_netlist(source, target, stub):
     twins = module_twins(source)
     with open(source, encoding="utf-8") as reader, open(target, "w", encoding="utf-8") as writer:
         for line in reader:
-            if line.startswith("module ") and line.split()[1].split("(")[0] in twins:
+            if line.startswith("module ") and module_name(line) in twins:
                 while not line.startswith("endmodule"):
                     line = next(reader)
                 continue
@@ -90,21 +103,15 @@ def copy_netlist(source, target, stub):
                 line = "module tmk_top_netlist" + line[top.end():]
                 in_top = True
                 top_count += 1
-            elif line.startswith("module ") and stub and re.search(stub, line.split()[1].split("(")[0]):
-                stubbed.append(line.split()[1].split("(")[0])
+            elif line.startswith("module ") and stub and re.search(stub, module_name(line)):
+                stubbed.append(module_name(line))
                 # The port list of the header, then the declarations alone
-                writer.write(line)
-                while not line.rstrip().endswith(");"):
-                    line = next(reader)
-                    writer.write(line)
+                copy_header(line, reader, writer)
                 stub_lines = []
                 continue
             elif line.startswith("module "):
                 # Each part is verilated on its own under --hierarchical
-                writer.write(line)
-                while not line.rstrip().endswith(");"):
-                    line = next(reader)
-                    writer.write(line)
+                copy_header(line, reader, writer)
                 line = "/*verilator hier_block*/\n"
             elif in_top:
                 match = PORT_PATTERN.match(line)
