@@ -747,9 +747,12 @@ For output pixel ``(x, y)`` the candidates are ``d`` from 0 to
 over the candidates with ``|d - d1| >= 2``. When there is no such candidate,
 ``C2`` does not exist.
 
-The uniqueness test fails when ``C2`` exists and
-``256 C1 > (256 - r) C2``, with ``r`` = ``UNIQUENESS``. With ``r = 0`` it never
-fails.
+The uniqueness test is off when ``r`` = ``UNIQUENESS`` is 0. For ``r`` from 1 to
+255 it fails when ``C2`` exists and ``256 C1 >= (256 - r) C2``. A tie between
+``C1`` and ``C2`` therefore fails at every nonzero ratio, a tie at 0 included.
+In a uniform gray frame every ``H`` of a pixel is 0 and ``d1 = 0``. With the
+test on it fails at every pixel with ``x >= 2`` (``C2`` exists and ties at 0),
+and with the test off it fails nowhere.
 
 Refinement
 ----------
