@@ -162,7 +162,7 @@ Selection select_disparity(const Config& config, const uint64_t* h, int dmax) {
   out.best = c1;
   out.has_second = has_second;
   out.second = c2;
-  out.unique_fail = has_second && 256 * c1 > (256 - uint64_t{config.uniqueness}) * c2;
+  out.unique_fail = config.uniqueness != 0 && has_second && 256 * c1 >= (256 - uint64_t{config.uniqueness}) * c2;
 
   // Refinement
   int64_t disparity = 16 * int64_t{best};

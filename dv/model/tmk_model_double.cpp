@@ -92,7 +92,7 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
         has_second = true;
       }
       double c1 = h[best];
-      unique_fail[x] = has_second && 256.0 * c1 > (256.0 - config.uniqueness) * c2;
+      unique_fail[x] = config.uniqueness != 0 && has_second && 256.0 * c1 >= (256.0 - config.uniqueness) * c2;
       double value = best;
       if (config.refine_enable && best > 0 && best < dmax) {
         double den = h[best - 1] + h[best + 1] - 2.0 * c1;

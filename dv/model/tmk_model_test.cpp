@@ -498,6 +498,40 @@ void test_selection() {
     CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 255);
   }
   {
+    // Ties, the exact limit on both sides and a missing second cost
+    auto fails = [&](const uint64_t* h, int dmax, uint32_t ratio) {
+      tmk::Config c = config;
+      c.uniqueness = ratio;
+      return tmk::select_disparity(c, h, dmax).unique_fail;
+    };
+    const uint64_t zeros[] = {0, 0, 0};
+    CHECK(!fails(zeros, 2, 0));
+    CHECK(fails(zeros, 2, 1));
+    CHECK(fails(zeros, 2, 255));
+    const uint64_t tie[] = {7, 9, 7, 40};
+    CHECK(!fails(tie, 3, 0));
+    CHECK(fails(tie, 3, 1));
+    CHECK(fails(tie, 3, 128));
+    CHECK(fails(tie, 3, 255));
+    // 256 * 200 = 200 * 256 at r = 56, and 201 * 256 is above it at r = 55
+    const uint64_t limit[] = {200, 500, 256, 900};
+    CHECK(!fails(limit, 3, 0));
+    CHECK(!fails(limit, 3, 55));
+    CHECK(fails(limit, 3, 56));
+    CHECK(fails(limit, 3, 57));
+    // 256 * 1 = 1 * 256 at r = 255, and a zero best cost passes below a nonzero second
+    const uint64_t top_ratio[] = {1, 700, 256};
+    CHECK(!fails(top_ratio, 2, 254));
+    CHECK(fails(top_ratio, 2, 255));
+    const uint64_t zero_best[] = {0, 3, 1};
+    CHECK(!fails(zero_best, 2, 255));
+    const uint64_t single[] = {4, 4};
+    CHECK(!fails(single, 1, 1));
+    CHECK(!fails(single, 1, 255));
+    const uint64_t one[] = {0};
+    CHECK(!fails(one, 0, 255));
+  }
+  {
     const uint64_t two[] = {5, 3};
     tmk::Config strict = config;
     strict.uniqueness = 255;
@@ -778,8 +812,8 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
         // Half away from zero, worked in doubles; the sums here are far below 2^40
         value += offset < 0 ? -std::floor(-offset + 0.5) : std::floor(offset + 0.5);
       }
-      bool invalid = (second && 256 * c1 > (256 - config.uniqueness) * c2) || r.left_invalid[idx(x, y)] ||
-                     r.right_invalid[idx(x - best, y)] ||
+      bool unique_fail = config.uniqueness != 0 && second && 256 * c1 >= (256 - config.uniqueness) * c2;
+      bool invalid = unique_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - best, y)] ||
                      (config.lr_enable && static_cast<uint32_t>(std::abs(best - out.right[idx(x - best, y)])) >
                                               config.lr_threshold);
       out.winner[idx(x, y)] = best;
