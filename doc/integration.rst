@@ -102,7 +102,8 @@ At the throughput limit of 8.5 cycles per output pixel (section "Throughput
 and latency") a 1280 by 800 frame takes 8.7 M cycles, so 30 frames per second
 need at least 261 MHz, and at 400 MHz a frame takes 21.8 ms. One frame with
 radial meshes and random memory latency took 8.07 cycles a pixel, which is
-48.4 frames per second at 400 MHz (``make full-frame``).
+48.4 frames per second at 400 MHz (``make full-frame``, on the tree before the
+read-path assertions and the line counts of ``tmk_top``).
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
@@ -180,7 +181,9 @@ The port never waits on the pipeline once a burst is raised, so the
 interconnect may hold AWREADY until it has seen WVALID. Reads of source rows
 may touch the bytes after a row end up to the next multiple of 64, and reads
 of a mesh row up to 8 bytes after its last node (section "Memory formats"), so
-those bytes must be readable.
+those bytes must be readable. Addresses wrap modulo 2^32 and the block does not
+check a plane against the top of the address space, so the driver must place
+every plane below it.
 
 The average traffic follows from the memory formats. At 1280 by 800 and 30
 frames per second the block writes 3 bytes per pixel (disparity and
@@ -204,7 +207,9 @@ structs".
    * - Address
      - ``paddr[11:0]``, one 4 KB window
    * - Data
-     - 32 bits, with ``pstrb[3:0]`` selecting the bytes written
+     - 32 bits, with ``pstrb[3:0]`` selecting the bytes written. The command
+       bits of ``CTRL``, ``INT_STATUS`` and ``REC_ACK`` act only in a write
+       with ``pstrb[0]`` set.
    * - Wait states
      - None. ``pready`` comes from a flop that is low in reset and high from
        the first clock edge after it.
@@ -247,49 +252,57 @@ replacement must provide.
      - Count
      - Depth x width
      - Bits
-     - ASAP7 macros
+     - ASAP7 macros per instance
+     - Four instances
    * - ``tmk_lbuf``
      - aggregation ring bank
      - 32
      - 1280 x 74
      - 3,031,040
      - 64 x ``fakeram7_2048x39`` (2 per bank)
+     - 256
    * - ``tmk_lbuf``
      - census ring bank
      - 8
      - 1280 x 34
      - 348,160
      - 40 x ``fakeram7_256x34`` (5 per bank)
-   * - ``tmk_tcache`` (two instances)
+     - 160
+   * - ``tmk_tcache`` (two per instance)
      - data RAM
      - 2 x 8
      - 128 x 128
      - 262,144
      - 32 x ``fakeram7_128x64`` (2 per RAM)
+     - 128
    * - ``tmk_mesh``
      - node rows, one per camera
      - 2
      - 123 x 128
      - 31,488
      - 4 x ``fakeram7_128x64`` (2 per RAM)
+     - 16
    * - ``tmk_post``
      - median line
      - 1
      - 1280 x 40
      - 51,200
      - 10 x ``fakeram7_128x64``
+     - 40
    * - ``tmk_post``
      - left-right delay
      - 1
      - 256 x 32
      - 8,192
      - 1 x ``fakeram7_256x32``
+     - 4
 
-The counts were read from the area reports of ``make synth UNIT=tmk_lbuf``,
-``UNIT=tmk_tcache``, ``UNIT=tmk_mesh`` and ``UNIT=tmk_post``
-(``build/synth/<unit>/area.rpt``). The other units hold no RAM over 4,096
-bits. The areas are the Liberty areas of those reports, and the outlines come
-from the platform's LEF files.
+The counts follow from the selection rule of ``syn/asap7/tmk_ram_sp.sv`` at
+the depth and width of each instance, and the synthesis build (``syn/tmk_syn.f``)
+of ``tmk_lbuf``, ``tmk_tcache``, ``tmk_mesh`` and ``tmk_post`` instantiates
+exactly these macros. The other units instantiate no RAM wrapper. The areas
+are the Liberty areas of the platform's macro models, and the outlines come
+from its LEF files.
 
 .. list-table::
    :header-rows: 1
@@ -368,9 +381,19 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
    * - Macro area, um2
      - 245,433.5
      - 981,734
+   * - Area after synthesis with the macros, um2
+     - 455,685
+     - 1,822,740
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
+
+The area after synthesis is the Liberty area of cells and macros that ``make
+synth`` reports for the whole design before buffering, measured on the tree
+before the line counts of ``tmk_top`` and ``tmk_tcache``. It holds no clock
+tree, fill or routing, and no halo around the macros. The area of a laid-out
+instance, the sum of the unit layouts, is not formed, because four units have
+no finished layout.
 
 Driving the block
 =================
@@ -452,6 +475,24 @@ sequence order. ``next_record`` is 0 after reset, because ``SEQ`` resets to 0.
 A driver that never acknowledges gets two frames and then a start held in
 HOLD. The counters of a record are listed in section "Frame records".
 
+Uniqueness test
+---------------
+
+The uniqueness test marks a pixel invalid when its best cost ``C1`` is not
+clearly below the best cost ``C2`` of the levels at least two away from the
+winner. With ``r`` = ``UNIQUENESS`` from 1 to 255 a pixel fails when ``C2``
+exists and ``256 C1 >= (256 - r) C2``, and ``r`` = 0 turns the test off
+(section "Winner and second cost"). The comparison includes equality, so a tie
+between ``C1`` and ``C2`` fails at every nonzero ratio, a tie at 0 included.
+Inside a flat patch wider than the 31-pixel window every cost of a pixel is 0,
+so such a pixel fails the test whenever it is on. With the test off its winner
+is disparity 0, the lowest level of the tie.
+
+The reset value of ``UNIQUENESS`` is given in section "Register map", and the
+accuracy target of the specification is measured with every register at its
+reset value. A larger ratio marks more pixels invalid, and ``REC_INVALID`` of
+each frame record counts the invalid pixels of the frame.
+
 After an error or an abort
 --------------------------
 
@@ -496,18 +537,28 @@ configuration again and restarts its record index at 0.
 Synthesis and layout
 ====================
 
-``make synth UNIT=<module>`` synthesizes one unit (or ``tmk_top``) against the
-ASAP7 slow corner and times it before placement. The whole design maps to
-1,445,236 cells and 455,685 um2 with the RAM macros, with +942.9 ps of worst
-setup and recovery slack (``make synth``).
+``make synth`` maps the whole design at the shipping configuration with the
+RAM macros, buffers each unit, links the units under ``tmk_top`` and times the
+result at the slow corner against ``syn/pnr/constraint.sdc`` with no
+placement. On the tree before the line counts of ``tmk_top`` and
+``tmk_tcache`` it gave 1,445,236 cells, 455,685 um2 before buffering and
++942.9 ps of worst setup and recovery slack, with no combinational path from
+an input to an output through more than one unit. ``make synth UNIT=<module>``
+does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC
-``syn/pnr/constraint.sdc``, and
-``tools/pnr_check.py`` then fails the run unless every net is routed, the
-router reports no DRC violation and no setup or hold slack is negative at
-either corner. The block is laid out unit by unit, and ``tmk_vagg`` and
-``tmk_hagg`` lane by lane, because the whole instance is far above what one
-layout run holds. The units that have been laid out, and their figures, are in
-the README. An SoC flow can take the clock period and the port budgets from the
-SDC and the macro list from the tables above.
+``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then fails the run
+unless every net is routed, the router reports no DRC violation and no setup
+or hold slack is negative at either corner. The whole instance is far above
+what one layout run holds, so the block is laid out unit by unit, ``tmk_vagg``
+and ``tmk_hagg`` by lane and ``tmk_sel`` by its four parts. ``tmk_regs``,
+``tmk_rd``, ``tmk_mesh``, ``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``
+and the four parts of ``tmk_sel`` pass, and ``tmk_tcache``, ``tmk_lbuf``,
+``tmk_cwgt`` and ``tmk_post`` have no detailed route yet. The README gives the
+figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
+``tmk_sel`` outside their lanes and parts, the routing between units and the
+clock tree across units have no layout. The ``tmk_vagg_lane`` run is lane 0,
+and the other fifteen lanes differ from it only in the lane index that each
+folds into its logic. An SoC flow can take the clock period
+and the port budgets from the SDC and the macro list from the tables above.
