@@ -101,11 +101,11 @@ Plan review
      - high
      - The right-census window is split by lane and both units are rows of
        lane slices, laid out slice by slice.
-     - Partly covered. ``make synth`` maps the full design lane by lane and
-       times it linked (README results). The old shift-register
-       ``tmk_hagg_lane`` was laid out clean on a copy of the tree before
-       ``make pnr`` existed; the column-cyclic lane and the ``tmk_vagg`` lane
-       have no finished layout yet.
+     - Partly covered. ``make pnr`` routes ``tmk_vagg_lane`` (lane 0) and
+       the column-cyclic ``tmk_hagg_lane`` clean with positive slack at both
+       corners, and ``make synth`` maps the full design lane by lane and
+       times it linked (README results). The other fifteen vertical lanes and
+       the logic of both units outside their lanes have no layout.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.
@@ -223,6 +223,35 @@ directed case fails on the old RTL.
      - ``tmk_top`` counts a line when ``tmk_rd`` takes the request, because
        ``tmk_rd`` issues every request it takes on AR.
      - ``skid_abort_miss_counters`` and the other ``skid_abort_*`` tests
+
+Specification change
+====================
+
+The analysis of the flat accuracy scene found a case that the uniqueness rule
+of the specification let through, and the rule was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A flat patch wider than the 31-pixel window, with the uniqueness test
+       on. Every ``H`` of a pixel inside it is 0, so ``C1 = C2 = 0``, and the
+       strict test ``256 C1 > (256 - r) C2`` never fails. The pixel is valid
+       at the lowest tied level at every ratio, although nothing tells the
+       levels apart.
+     - medium
+     - The test is off at ``r = 0``. For ``r`` from 1 to 255 it fails when
+       ``256 C1 >= (256 - r) C2``, so a tie fails whenever the test is on,
+       a tie at 0 included.
+     - ``conf_gray_ties``, a top-level test on flat patches wider than the
+       window, ``unit-sel``, and a mutant on the comparison in
+       ``tmk_sel_finish``.
 
 Power, size and repeated logic
 ==============================
