@@ -59,8 +59,9 @@ test`` runs them with the unit testbenches.
    * - Control
      - Back-to-back frames with a new size, range and scene, held records,
        overrun, 27 failing configurations, aborts at many points of a frame
-       with reads held, SLVERR and DECERR on R and B, and reset in mid-frame
-       under both port rules, each followed by a correct frame
+       with reads held, SLVERR and DECERR on R and B, reset in mid-frame with
+       the port, and reset after ABORT and IDLE, each followed by a correct
+       frame
    * - Unit testbenches
      - ``tmk_tcache`` with ``tmk_rd``, ``tmk_mesh``, ``tmk_remap``, ``tmk_lbuf``
        with ``tmk_cwgt``, ``tmk_vagg`` with ``tmk_hagg``, ``tmk_sel``,
