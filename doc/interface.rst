@@ -750,9 +750,11 @@ over the candidates with ``|d - d1| >= 2``. When there is no such candidate,
 The uniqueness test is off when ``r`` = ``UNIQUENESS`` is 0. For ``r`` from 1 to
 255 it fails when ``C2`` exists and ``256 C1 >= (256 - r) C2``. A tie between
 ``C1`` and ``C2`` therefore fails at every nonzero ratio, a tie at 0 included.
-In a uniform gray frame every ``H`` of a pixel is 0 and ``d1 = 0``. With the
-test on it fails at every pixel with ``x >= 2`` (``C2`` exists and ties at 0),
-and with the test off it fails nowhere.
+In a uniform gray frame every census code is 0, so ``H(x, y, d)`` is 0 exactly
+when no column of the window reaches left of column 0 at ``d``, that is for
+``d <= max(0, x - 15)``, and ``d1 = 0``. With the test on it fails at every
+pixel with ``x >= 17``, where ``C2`` ties with ``C1`` at 0, and passes at every
+other pixel. With the test off it fails nowhere.
 
 Refinement
 ----------
