@@ -67,6 +67,7 @@ module tmk_sel_finish
     logic [3:0][HSumWidth+2:0] partial;
     logic [1:0][HSumWidth+4:0] partial_sum;
     logic [ProductWidth-1:0]   product;
+    logic                      unique_on;
     logic                      unique_fail;
   } stage_t;
 
@@ -125,6 +126,7 @@ module tmk_sel_finish
     stage_d[2].margin = stage_q[1].c2 - stage_q[1].c1;
     stage_d[2].c1_zero = stage_q[1].c1 == '0;
     stage_d[2].conf_valid = stage_q[1].c2_exists && (stage_q[1].c2 != '0);
+    stage_d[2].unique_on = uniqueness_i != '0;
     for (int k = 0; k < 4; k++) begin
       stage_d[2].partial[k] = (uniqueness_i[2*k] ? (HSumWidth + 3)'(stage_q[1].c2) : '0) +
           (uniqueness_i[2*k+1] ? (HSumWidth + 3)'({stage_q[1].c2, 1'b0}) : '0);
@@ -176,10 +178,10 @@ module tmk_sel_finish
             ProductWidth'({stage_q[s-1].partial_sum[1], 4'b0000});
       end
 
-      // 256 C1 > (256 - r) C2 is r C2 > 256 (C2 - C1)
+      // 256 C1 >= (256 - r) C2 is r C2 >= 256 (C2 - C1), off at r = 0
       if (s == 5) begin
-        stage_d[s].unique_fail = stage_q[s-1].c2_exists &&
-            (stage_q[s-1].product > {stage_q[s-1].margin, 8'h00});
+        stage_d[s].unique_fail = stage_q[s-1].unique_on && stage_q[s-1].c2_exists &&
+            (stage_q[s-1].product >= {stage_q[s-1].margin, 8'h00});
       end
     end
   end

@@ -122,6 +122,10 @@ module tb_sel;
     CoverSecondZero,
     CoverUniqueFail,
     CoverUniqueEqual,
+    CoverUniqueTieZero,
+    CoverUniqueTieAbove,
+    CoverUniqueOffTie,
+    CoverUniqueAbsentOn,
     CoverConfSaturated,
     CoverConfFull,
     CoverWinnerAtZero,
@@ -165,11 +169,15 @@ module tb_sel;
         c2 = cost_at(x, y, d);
       end
     end
-    fail = exists && (256 * c1 > (256 - longint'(ratio)) * c2);
+    fail = ratio != 0 && exists && (256 * c1 >= (256 - longint'(ratio)) * c2);
     if (!exists) hits[CoverSecondAbsent]++;
     if (exists && c2 == 0) hits[CoverSecondZero]++;
     if (fail) hits[CoverUniqueFail]++;
     if (exists && ratio != 0 && 256 * c1 == (256 - longint'(ratio)) * c2) hits[CoverUniqueEqual]++;
+    if (exists && ratio != 0 && c2 == 0) hits[CoverUniqueTieZero]++;
+    if (exists && ratio != 0 && c2 != 0 && c1 == c2) hits[CoverUniqueTieAbove]++;
+    if (exists && ratio == 0 && c1 == c2) hits[CoverUniqueOffTie]++;
+    if (!exists && ratio != 0) hits[CoverUniqueAbsentOn]++;
     if (d1 == 0 && dmax > 0) hits[CoverWinnerAtZero]++;
     if (d1 == dmax && dmax > 0) hits[CoverWinnerAtMax]++;
     if (d1 < dmax && cost_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
@@ -300,13 +308,13 @@ module tb_sel;
         if (centre < dmax) cost[base+centre+1] = level;
       end
       PatternRatio: begin
-        // Second cost right at the uniqueness limit
+        // Second cost at the largest one that fails, or one either side
         int unsigned c1;
         int unsigned c2;
         int other;
         centre = $urandom_range(dmax, 0);
         c1 = $urandom_range(200_000, 0);
-        c2 = int'((longint'(c1) * 256 + 255 - longint'(ratio)) / (256 - longint'(ratio)));
+        c2 = int'((longint'(c1) * 256) / (256 - longint'(ratio)));
         c2 = c2 + $urandom_range(2, 0) - 1;
         if (c2 < c1) c2 = c1;
         for (int d = 0; d <= dmax; d++) cost[base+d] = c2 + 1 + random_cost(1000);
@@ -356,26 +364,52 @@ module tb_sel;
         inv_right[y*w+x] = $urandom_range(9, 0) == 0;
       end
     end
+    pack_frame();
+  endtask
 
-    for (int y = 0; y < h; y++) begin
-      for (int x = 0; x < w; x++) begin
-        for (int g = 0; g < d / 16; g++) begin
+  // Input groups and expected results of the frame's costs
+  task automatic pack_frame();
+    groups.delete();
+    expect_left.delete();
+    expect_right.delete();
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        for (int g = 0; g < ndisp / 16; g++) begin
           tmk_hgroup_t item;
           item = '0;
           for (int l = 0; l < 16; l++) item.hsum[l] = hsum_t'(cost_at(x, y, 16 * g + l));
-          item.total_weight = TotalWeightWidth'(weight[y*w+x]);
+          item.total_weight = TotalWeightWidth'(weight[y*width+x]);
           item.group = GroupWidth'(g);
-          item.group_last = g == d / 16 - 1;
+          item.group_last = g == ndisp / 16 - 1;
           item.x = coord_t'(x);
           item.y = coord_t'(y);
-          item.inv_left = inv_left[y*w+x];
-          item.inv_right = inv_right[y*w+x];
-          item.frame_last = (x == w - 1) && (y == h - 1);
+          item.inv_left = inv_left[y*width+x];
+          item.inv_right = inv_right[y*width+x];
+          item.frame_last = (x == width - 1) && (y == height - 1);
           groups.push_back(item);
         end
         expect_left.push_back(model_left(x, y));
       end
-      for (int xr = 0; xr < w; xr++) expect_right.push_back(model_right(xr, y));
+      for (int xr = 0; xr < width; xr++) expect_right.push_back(model_right(xr, y));
+    end
+  endtask
+
+  // Directed uniqueness case: cost c1 at d1, c2 at d2 (none for d2 < 0), others rest
+  task automatic set_case(int x, int y, int d1, int unsigned c1, int d2, int unsigned c2,
+                          int unsigned rest, bit want_fail);
+    int base;
+    tmk_left_res_t res;
+    base = (y * width + x) * ndisp;
+    for (int d = 0; d < ndisp; d++) cost[base+d] = rest;
+    cost[base+d1] = c1;
+    if (d2 >= 0) cost[base+d2] = c2;
+    weight[y*width+x] = TotalWeightBound;
+    inv_left[y*width+x] = 1'b0;
+    res = model_left(x, y);
+    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+      $error("directed case at (%0d, %0d), ratio %0d: model gives d1 %0d invalid %0b, want %0d %0b",
+             x, y, ratio, res.d1, res.invalid, d1, want_fail);
+      errors++;
     end
   endtask
 
@@ -480,10 +514,14 @@ module tb_sel;
   task automatic run_frame(string name, int w, int h, int d, int unsigned r, bit refine_on,
                            int conf_gain, int pattern_weight, pace_e inp, pace_e outp,
                            bit expect_full_rate);
+    build_frame(w, h, d, r, refine_on, conf_gain, pattern_weight);
+    drive_frame(name, inp, outp, expect_full_rate);
+  endtask
+
+  task automatic drive_frame(string name, pace_e inp, pace_e outp, bit expect_full_rate);
     longint start_cycle;
     int left_total;
     int right_total;
-    build_frame(w, h, d, r, refine_on, conf_gain, pattern_weight);
     left_total = expect_left.size();
     right_total = expect_right.size();
     in_pace = inp;
@@ -518,8 +556,59 @@ module tb_sel;
       $error("%s: %0d input stalls at full rate", name, input_stalls);
       errors++;
     end
-    $display("%s: %0dx%0d ndisp %0d, %0d groups in %0d cycles, %0d input stalls", name, w, h, d,
-             groups.size(), cycle - start_cycle, input_stalls);
+    $display("%s: %0dx%0d ndisp %0d, %0d groups in %0d cycles, %0d input stalls", name, width,
+             height, ndisp, groups.size(), cycle - start_cycle, input_stalls);
+  endtask
+
+  // Ties and exact limits of the uniqueness test on row 0, random pixels elsewhere
+  task automatic run_uniqueness(string name, int unsigned r);
+    int unsigned high;
+    bit on;
+    build_frame(32, 2, 32, r, 1'($urandom_range(1, 0)), $urandom_range(7, 0), 30);
+    high = 500_000;
+    on   = r != 0;
+
+    // No second cost at the left edge
+    set_case(0, 0, 0, 0, -1, 0, high, 1'b0);
+    set_case(1, 0, 0, 0, 1, 0, high, 1'b0);
+    set_case(2, 0, 1, 0, 2, 0, 1, 1'b0);
+
+    // Ties at 0 and above 0
+    set_case(3, 0, 0, 0, 2, 0, 0, on);
+    set_case(4, 0, 2, 0, 4, 0, high, on);
+    set_case(9, 0, 3, 1, 9, 1, high, on);
+    set_case(13, 0, 5, Bound - 1, 12, Bound - 1, Bound, on);
+    set_case(31, 0, 7, 40_000, 31, 40_000, high, on);
+
+    // Both sides of the limit for the ratios with a directed pair
+    case (r)
+      1: begin
+        set_case(16, 0, 4, 255, 10, 256, high, 1'b1);
+        set_case(17, 0, 4, 254, 10, 255, high, 1'b0);
+        set_case(18, 0, 4, 0, 10, 1, high, 1'b0);
+      end
+      3: begin
+        set_case(16, 0, 4, 85, 10, 86, high, 1'b1);
+        set_case(17, 0, 4, 84, 10, 85, high, 1'b0);
+      end
+      15: begin
+        set_case(16, 0, 4, 15, 10, 16, high, 1'b0);
+      end
+      16: begin
+        set_case(16, 0, 4, 15, 10, 16, high, 1'b1);
+        set_case(17, 0, 4, 14, 10, 15, high, 1'b0);
+      end
+      255: begin
+        set_case(16, 0, 4, 1, 10, 256, high, 1'b1);
+        set_case(17, 0, 4, 1, 10, 257, high, 1'b0);
+        set_case(18, 0, 4, 0, 10, 1, high, 1'b0);
+      end
+      default: begin
+      end
+    endcase
+
+    pack_frame();
+    drive_frame(name, PaceRandom, PaceRandom, 1'b0);
   endtask
 
   // Abort in mid-frame, then a clean frame
@@ -616,6 +705,13 @@ module tb_sel;
     run_frame("width_above_ndisp", 144, 3, 128, 20, 1'b1, 1, 60, PaceRandom, PaceFull, 1'b0);
     run_frame("refine_off", 80, 2, 64, 0, 1'b0, 7, 60, PaceRandom, PaceRandom, 1'b0);
     run_frame("ratio_255", 64, 2, 32, 255, 1'b1, 0, 60, PaceFull, PaceRandom, 1'b0);
+    // Uniqueness ties and limits
+    run_uniqueness("unique_r0", 0);
+    run_uniqueness("unique_r1", 1);
+    run_uniqueness("unique_r3", 3);
+    run_uniqueness("unique_r15", 15);
+    run_uniqueness("unique_r16", 16);
+    run_uniqueness("unique_r255", 255);
     // Abort, then a clean frame
     run_abort("abort");
     run_reset("reset_mid_frame");
