@@ -1080,6 +1080,35 @@ void test_accuracy_checks() {
   CHECK_EQ(other_seed.check(0).size(), 1);
   tmk::AccuracyTable empty({"tested", "double model"});
   CHECK(!empty.check(0).empty());
+
+  // Tuning scene set, apart from the accuracy set
+  std::vector<tmk::TuningScene> tuning = tmk::tuning_scenes();
+  CHECK(tmk::tuning_scenes_in_accuracy_set().empty());
+  CHECK_EQ(tuning.size(), 4 * tmk::kTuningScenesPerKind);
+  CHECK(tmk::kTuningScenesPerKind >= 2);
+  bool apart = true;
+  bool distinct = true;
+  bool accuracy_shape = true;
+  int per_kind[4] = {};
+  for (size_t k = 0; k < tuning.size(); ++k) {
+    const tmk::SceneParams& params = tuning[k].params;
+    for (const tmk::SceneParams& held : scenes) apart = apart && !tmk::same_scene(params, held);
+    for (size_t j = 0; j < k; ++j) {
+      distinct = distinct && !tmk::same_scene(params, tuning[j].params) && tuning[j].name != tuning[k].name;
+    }
+    accuracy_shape = accuracy_shape && params.width == 320 && params.height == 240 && params.levels == 64 &&
+                     params.left_mesh == tmk::MeshKind::kIdentity && params.right_mesh == tmk::MeshKind::kIdentity;
+    for (int kind = 0; kind < 4; ++kind) per_kind[kind] += params.kind == scenes[kind].kind;
+  }
+  CHECK(apart);
+  CHECK(distinct);
+  CHECK(accuracy_shape);
+  for (int kind = 0; kind < 4; ++kind) CHECK_EQ(per_kind[kind], tmk::kTuningScenesPerKind);
+  CHECK(tuning[4].name == "steps-2");
+  CHECK_EQ(tuning[4].params.seed, tmk::kTuningSceneSeed + tmk::kTuningKindSeedStep + 1);
+  tmk::SceneParams copied = tuning[0].params;
+  copied.seed = scenes[0].seed;
+  CHECK(tmk::same_scene(copied, scenes[0]));
 }
 
 // Speed of a 1280x96 frame at 128 levels

@@ -737,6 +737,34 @@ std::vector<SceneParams> accuracy_scenes() {
   return scenes;
 }
 
+std::vector<TuningScene> tuning_scenes() {
+  const SceneKind kinds[] = {SceneKind::kSlanted, SceneKind::kSteps, SceneKind::kPeriodic, SceneKind::kFlat};
+  std::vector<TuningScene> scenes;
+  for (uint64_t k = 0; k < 4; ++k) {
+    for (int n = 0; n < kTuningScenesPerKind; ++n) {
+      TuningScene scene;
+      scene.params.width = 320;
+      scene.params.height = 240;
+      scene.params.levels = 64;
+      scene.params.kind = kinds[k];
+      scene.params.seed = kTuningSceneSeed + kTuningKindSeedStep * k + static_cast<uint64_t>(n);
+      scene.name = std::string(scene_kind_name(scene.params.kind)) + "-" + std::to_string(n + 1);
+      scenes.push_back(scene);
+    }
+  }
+  return scenes;
+}
+
+std::vector<std::string> tuning_scenes_in_accuracy_set() {
+  std::vector<std::string> names;
+  for (const TuningScene& scene : tuning_scenes()) {
+    for (const SceneParams& held : accuracy_scenes()) {
+      if (same_scene(scene.params, held)) names.push_back(scene.name);
+    }
+  }
+  return names;
+}
+
 // The vertical shift is left out because it only acts on the vertical mesh
 bool same_scene(const SceneParams& first, const SceneParams& second) {
   bool vertical = first.left_mesh == MeshKind::kVertical || first.right_mesh == MeshKind::kVertical;

@@ -86,6 +86,23 @@ constexpr uint64_t kAccuracySceneSeed = 1000;
 std::vector<SceneParams> accuracy_scenes();
 bool same_scene(const SceneParams& first, const SceneParams& second);
 
+// Scene set for choosing register values, kept apart from the accuracy scene set.
+// The same kinds, size and levels, kTuningScenesPerKind scenes of each kind. Scene n
+// of kind k (slanted, steps, periodic, flat) is named after its kind and n + 1 and is rendered
+// from seed kTuningSceneSeed + kTuningKindSeedStep * k + n.
+constexpr uint64_t kTuningSceneSeed = 5000;
+constexpr uint64_t kTuningKindSeedStep = 10;
+constexpr int kTuningScenesPerKind = 3;
+
+struct TuningScene {
+  std::string name;
+  SceneParams params;
+};
+
+std::vector<TuningScene> tuning_scenes();
+// Names of the tuning scenes that equal an accuracy scene, empty when the sets are apart
+std::vector<std::string> tuning_scenes_in_accuracy_set();
+
 // Distortion of one camera, rectified output position to source position
 struct LensModel {
   MeshKind kind = MeshKind::kIdentity;
