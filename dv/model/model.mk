@@ -15,7 +15,7 @@ MODEL_TESTS += model-test
 # The accuracy target measured on the model itself
 MODEL_TARGET_TESTS += model-accuracy
 
-.PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts
+.PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts model-tuning
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
@@ -47,3 +47,7 @@ model-accuracy: $(MODEL_BUILD)/tmk_accuracy
 # Where the fixed-point and double models part on the accuracy scene set
 model-accuracy-parts: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy --parts
+
+# UNIQUENESS swept on the tuning scene set, which shares no scene with the accuracy set
+model-tuning: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy --tuning
