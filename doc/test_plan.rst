@@ -211,6 +211,84 @@ far wider than the 31-pixel window, which no local matcher resolves. The target
 counts only the pixels that such a matcher gets wrong without marking them
 invalid.
 
+The reset value of ``UNIQUENESS`` was chosen on a tuning scene set that
+shares no scene with the accuracy scene set. It holds three scenes of each of
+the four kinds, at the same size and levels and with identity meshes, rendered
+from seeds 5000 to 5002 (slanted), 5010 to 5012 (steps), 5020 to 5022
+(periodic) and 5030 to 5032 (flat) by ``tuning_scenes`` in the renderer.
+``make model-tuning`` runs the fixed-point model on this set with every other
+register at its reset value, for each ratio of a grid fixed before the run, and
+fails when a tuning scene equals an accuracy scene. The rule takes the lowest
+ratio whose pooled bad rate meets the specification's 6% limit, so that the
+invalid share stays as low as the limit allows. It picked 1. The accuracy scene
+set was not used for the choice.
+
+.. list-table:: Uniqueness sweep on the tuning scene set, fixed-point model, pooled percent of the non-occluded pixels (``make model-tuning``)
+   :header-rows: 1
+
+   * - ``UNIQUENESS``
+     - Bad rate
+     - Invalid share
+     - Strict rate
+   * - 0
+     - 6.79
+     - 15.51
+     - 22.30
+   * - 1
+     - 5.59
+     - 16.77
+     - 22.36
+   * - 2
+     - 5.52
+     - 16.89
+     - 22.41
+   * - 4
+     - 5.39
+     - 17.15
+     - 22.54
+   * - 8
+     - 5.12
+     - 17.64
+     - 22.77
+   * - 12
+     - 4.87
+     - 18.13
+     - 23.00
+   * - 16
+     - 4.63
+     - 18.61
+     - 23.24
+   * - 24
+     - 4.18
+     - 19.57
+     - 23.74
+   * - 32
+     - 3.77
+     - 20.50
+     - 24.27
+   * - 48
+     - 3.13
+     - 22.28
+     - 25.41
+   * - 64
+     - 2.67
+     - 24.02
+     - 26.69
+   * - 96
+     - 1.87
+     - 27.75
+     - 29.63
+   * - 128
+     - 1.38
+     - 31.55
+     - 32.93
+
+At ratio 1 the double model has a bad rate of 5.71% and an invalid share of
+16.29% on the same set, so the fixed-point model is 0.12 points below it in bad
+rate and 0.48 points above it in invalid share. Most of the gain from ratio 0 to
+1 is in the flat scenes (10.08% to 5.57% bad), where many candidates tie and a
+tie now fails the test at every nonzero ratio.
+
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
