@@ -389,7 +389,7 @@ Register map
    * - 0x080
      - ``UNIQUENESS``
      - RW
-     - 0
+     - 1
      - ``[7:0]`` uniqueness ratio ``r``
    * - 0x084
      - ``LR_CTRL``
@@ -614,8 +614,8 @@ Reset values
 
 The reset values form a legal configuration: 1280 by 800 at 128 levels, every
 base 0, the smallest legal strides, the default census pattern and weight table
-below, uniqueness off, the left-right check on with threshold 1, the median and
-refinement on, confidence gain 0 and the invalid outside policy.
+below, uniqueness ratio 1, the left-right check on with threshold 1, the median
+and refinement on, confidence gain 0 and the invalid outside policy.
 
 The default census pattern has six points:
 

@@ -121,7 +121,7 @@ struct Config {
   // 3-bit weight codes, weight = code ? 1 << (code - 1) : 0
   std::array<uint8_t, kWeightEntries> weight_table{};
 
-  uint32_t uniqueness = 0;
+  uint32_t uniqueness = 1;
   bool lr_enable = true;
   uint32_t lr_threshold = 1;
   bool median_enable = true;

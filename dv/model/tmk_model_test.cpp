@@ -87,7 +87,7 @@ void test_config_reset() {
       {tmk::reg::kFrameWidth, 1280}, {tmk::reg::kFrameHeight, 800},  {tmk::reg::kNdisp, 128},
       {tmk::reg::kOutside, 1},       {tmk::reg::kSrcLyStride, 1280}, {tmk::reg::kMeshLStride, 704},
       {tmk::reg::kMeshRStride, 704}, {tmk::reg::kOutDispStride, 2560}, {tmk::reg::kOutConfStride, 1280},
-      {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 0},
+      {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 1},
       {tmk::reg::kLrCtrl, 0x101},    {tmk::reg::kPostCtrl, 0x3},     {tmk::reg::kConfCtrl, 0},
       {tmk::reg::kCensusPoint0, 0xD0E}, {tmk::reg::kCensusPoint0 + 12, 0x003},
       {tmk::reg::kCensusPoint0 + 20, 0x302}, {tmk::reg::kCensusPoint0 + 24, 0},
@@ -662,6 +662,7 @@ void test_shifted_texture() {
   }
   tmk::Config loose = config;
   loose.lr_enable = false;
+  loose.uniqueness = 0;
   tmk::FrameResult cut_result = tmk::run_source(loose, cut);
   CHECK_EQ(cut_result.right_outside[cut_result.index(29, 0)], 0);
   CHECK_EQ(cut_result.right_outside[cut_result.index(30, 0)], 1);
@@ -679,7 +680,8 @@ void test_shifted_texture() {
   CHECK(rule);
   CHECK(matched_inside > 0);
 
-  // The left-right check off and the median off leave the refined plane as the output
+  // The uniqueness test, the left-right check and the median off leave the refined plane as the output
+  config.uniqueness = 0;
   config.lr_enable = false;
   config.median_enable = false;
   tmk::FrameResult raw = tmk::run_source(config, source);
