@@ -217,8 +217,9 @@ the four kinds, at the same size and levels and with identity meshes, rendered
 from seeds 5000 to 5002 (slanted), 5010 to 5012 (steps), 5020 to 5022
 (periodic) and 5030 to 5032 (flat) by ``tuning_scenes`` in the renderer.
 ``make model-tuning`` runs the fixed-point model on this set with every other
-register at its reset value, for each ratio of a grid fixed before the run, and
-fails when a tuning scene equals an accuracy scene. The rule takes the lowest
+register at its reset value, for the ratios of a grid fixed before the first
+run (0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96 and 128), and fails when a
+tuning scene equals an accuracy scene. The rule takes the lowest
 ratio whose pooled bad rate meets the specification's 6% limit, so that the
 invalid share stays as low as the limit allows. It picked 1. The accuracy scene
 set was not used for the choice.
@@ -283,11 +284,16 @@ set was not used for the choice.
      - 31.55
      - 32.93
 
-At ratio 1 the double model has a bad rate of 5.71% and an invalid share of
-16.29% on the same set, so the fixed-point model is 0.12 points below it in bad
-rate and 0.48 points above it in invalid share. Most of the gain from ratio 0 to
-1 is in the flat scenes (10.08% to 5.57% bad), where many candidates tie and a
-tie now fails the test at every nonzero ratio.
+At the chosen ratio ``make model-tuning`` also runs the double model, which has
+a bad rate of 5.71% and an invalid share of 16.29% on the same set. The
+fixed-point model is 0.12 points below it in bad rate and 0.48 points above it
+in invalid share. Most of the gain from ratio 0 to 1 is in the flat scenes
+(10.08% to 5.57% bad), where the best and the second cost often tie and a tie
+now fails the test at every nonzero ratio.
+
+With the reset value 1, ``make model-accuracy`` measures a pooled bad rate of
+6.57% for the fixed-point model and 6.89% for the double model on the accuracy
+scene set, so the specification's 6% limit is still missed there.
 
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
