@@ -390,7 +390,8 @@ Register map
      - ``UNIQUENESS``
      - RW
      - 1
-     - ``[7:0]`` uniqueness ratio ``r``
+     - ``[7:0]`` RATIO, the uniqueness ratio ``r``, and ``[15:8]`` FLOOR,
+       the margin floor ``f``
    * - 0x084
      - ``LR_CTRL``
      - RW
@@ -747,7 +748,7 @@ For output pixel ``(x, y)`` the candidates are ``d`` from 0 to
 over the candidates with ``|d - d1| >= 2``. When there is no such candidate,
 ``C2`` does not exist.
 
-The uniqueness test is off when ``r`` = ``UNIQUENESS`` is 0. For ``r`` from 1 to
+The uniqueness test is off when ``r`` = ``UNIQUENESS.RATIO`` is 0. For ``r`` from 1 to
 255 it fails when ``C2`` exists and ``256 C1 >= (256 - r) C2``. A tie between
 ``C1`` and ``C2`` therefore fails at every nonzero ratio, a tie at 0 included.
 In a uniform gray frame every census code is 0, so ``H(x, y, d)`` is 0 exactly
@@ -755,6 +756,15 @@ when no column of the window reaches left of column 0 at ``d``, that is for
 ``d <= max(0, x - 15)``, and ``d1 = 0``. With the test on it fails at every
 pixel with ``x >= 17``, where ``C2`` ties with ``C1`` at 0, and passes at every
 other pixel. With the test off it fails nowhere.
+
+The margin test compares the gap between the two costs with the total weight
+``Wt`` of the pixel, defined in section "Right view". With ``f`` =
+``UNIQUENESS.FLOOR`` it fails when ``C2`` exists and ``512 (C2 - C1) < f Wt``.
+Because ``H / Wt`` is the weighted mean Hamming cost of the window, ``f`` is the
+smallest gap in mean cost that a valid pixel must show, in steps of 1/512 of a
+bit. With ``f = 0`` the test never fails. The ratio test alone passes a pixel
+whose costs are all large and whose best two differ by a few percent, which is
+common in repeated texture, and the margin test rejects it.
 
 Refinement
 ----------
@@ -815,9 +825,10 @@ The pre-median disparity ``P(x, y)`` is invalid when any of these holds, and
 ``disp`` otherwise:
 
 1. the uniqueness test fails,
-2. ``IL(x, y)`` is set,
-3. ``IR(x - d1, y)`` is set,
-4. LR ENABLE is set and ``|d1 - dR(x - d1, y)| > THRESHOLD``.
+2. the margin test fails,
+3. ``IL(x, y)`` is set,
+4. ``IR(x - d1, y)`` is set,
+5. LR ENABLE is set and ``|d1 - dR(x - d1, y)| > THRESHOLD``.
 
 With MEDIAN disabled the output is ``P``. With MEDIAN enabled an invalid
 ``P(x, y)`` stays invalid. For a valid ``P(x, y)`` the block collects the valid
@@ -971,8 +982,9 @@ rectified planes and census codes of the frame and replaces only the
 arithmetic. Its weight is ``64 * 2^(-dist / 5)`` with ``dist`` the colour
 distance divided by ``2^WEIGHT_SHIFT`` as a real number and no cut-off, its
 parabola offset is not rounded, and its right view divides each ``H`` by the
-exact ``Wt``. The uniqueness test, the left-right check and the median follow
-the rules above. The same counts are taken of its output.
+exact ``Wt``. The uniqueness test, the margin test (on its own ``Wt``), the
+left-right check and the median follow the rules above. The same counts are
+taken of its output.
 
 .. list-table:: Accuracy limits, pooled over the scenes
    :header-rows: 1
