@@ -124,6 +124,7 @@ module tmk_regs
       15: return word_t'(2 * Cfg.MaxWidth);
       RegCensusCount: return 32'd6;
       RegWeightShift: return 32'd1;
+      RegUniqueness: return 32'd1;
       RegWeightTable: return 32'h5556_6667;
       RegWeightTable + 1: return 32'h3444_4455;
       RegWeightTable + 2: return 32'h2222_3333;
