@@ -85,7 +85,8 @@ bool at_reset_settings(const Config& config) {
   return config.outside_policy == reset.outside_policy && config.census_count == reset.census_count &&
          config.census_dx == reset.census_dx && config.census_dy == reset.census_dy &&
          config.weight_shift == reset.weight_shift && config.weight_table == reset.weight_table &&
-         config.uniqueness == reset.uniqueness && config.lr_enable == reset.lr_enable &&
+         config.uniqueness == reset.uniqueness && config.margin_floor == reset.margin_floor &&
+         config.lr_enable == reset.lr_enable &&
          config.lr_threshold == reset.lr_threshold && config.median_enable == reset.median_enable &&
          config.refine_enable == reset.refine_enable && config.conf_gain == reset.conf_gain;
 }

@@ -58,8 +58,8 @@ void print_parts() {
         size_t i = fixed.index(x, y);
         int d1 = fixed.winner[i];
         bool lr_fail = config.lr_enable && static_cast<uint32_t>(std::abs(d1 - right[x - d1])) > config.lr_threshold;
-        bool invalid = fixed.unique_fail[i] || fixed.left_invalid[i] || fixed.right_invalid[fixed.index(x - d1, y)] ||
-                       lr_fail;
+        bool invalid = fixed.unique_fail[i] || fixed.margin_fail[i] || fixed.left_invalid[i] ||
+                       fixed.right_invalid[fixed.index(x - d1, y)] || lr_fail;
         if (!invalid) exact_right[i] = fixed.refined_disparity[i];
       }
     }

@@ -144,7 +144,17 @@ void median_filter(const std::vector<uint16_t>& input, int width, int height, st
   }
 }
 
-Selection select_disparity(const Config& config, const uint64_t* h, int dmax) {
+bool uniqueness_fails(const Config& config, uint64_t best, bool has_second, uint64_t second) {
+  return config.uniqueness != 0 && has_second && 256 * best >= (256 - uint64_t{config.uniqueness}) * second;
+}
+
+bool margin_fails(const Config& config, uint64_t best, bool has_second, uint64_t second, uint32_t total_weight) {
+  if (!has_second) return false;
+  check(second >= best, "second cost below best cost");
+  return 512 * (second - best) < uint64_t{config.margin_floor} * total_weight;
+}
+
+Selection select_disparity(const Config& config, const uint64_t* h, int dmax, uint32_t total_weight) {
   Selection out;
   int best = 0;
   for (int d = 1; d <= dmax; ++d) {
@@ -162,7 +172,8 @@ Selection select_disparity(const Config& config, const uint64_t* h, int dmax) {
   out.best = c1;
   out.has_second = has_second;
   out.second = c2;
-  out.unique_fail = config.uniqueness != 0 && has_second && 256 * c1 >= (256 - uint64_t{config.uniqueness}) * c2;
+  out.unique_fail = uniqueness_fails(config, c1, has_second, c2);
+  out.margin_fail = margin_fails(config, c1, has_second, c2, total_weight);
 
   // Refinement
   int64_t disparity = 16 * int64_t{best};
@@ -286,7 +297,10 @@ bool Config::write_register(uint32_t offset, uint32_t value) {
     case reg::kOutside: outside_policy = value & 1; return true;
     case reg::kCensusCount: census_count = value & 0x1F; return true;
     case reg::kWeightShift: weight_shift = value & 7; return true;
-    case reg::kUniqueness: uniqueness = value & 0xFF; return true;
+    case reg::kUniqueness:
+      uniqueness = value & 0xFF;
+      margin_floor = (value >> 8) & 0xFF;
+      return true;
     case reg::kLrCtrl:
       lr_enable = value & 1;
       lr_threshold = (value >> 8) & 0x7F;
@@ -330,7 +344,7 @@ bool Config::read_register(uint32_t offset, uint32_t& value) const {
     case reg::kOutside: value = outside_policy; return true;
     case reg::kCensusCount: value = census_count; return true;
     case reg::kWeightShift: value = weight_shift; return true;
-    case reg::kUniqueness: value = uniqueness; return true;
+    case reg::kUniqueness: value = uniqueness | (margin_floor << 8); return true;
     case reg::kLrCtrl: value = (lr_enable ? 1u : 0u) | (lr_threshold << 8); return true;
     case reg::kPostCtrl: value = (median_enable ? 1u : 0u) | (refine_enable ? 2u : 0u); return true;
     case reg::kConfCtrl: value = conf_gain; return true;
@@ -507,6 +521,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   r.second_cost.assign(pixels, 0);
   r.second_exists.assign(pixels, 0);
   r.unique_fail.assign(pixels, 0);
+  r.margin_fail.assign(pixels, 0);
   r.refined.assign(pixels, 0);
   r.cost_minus.assign(pixels, 0);
   r.cost_plus.assign(pixels, 0);
@@ -612,13 +627,14 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     for (int x = 0; x < width; ++x) {
       const uint64_t* h = &horizontal[static_cast<size_t>(x) * levels];
       int dmax = std::min(levels - 1, x);
-      Selection selection = select_disparity(config, h, dmax);
       size_t i = r.index(x, y);
+      Selection selection = select_disparity(config, h, dmax, r.total_weight[i]);
       r.winner[i] = static_cast<uint16_t>(selection.winner);
       r.best_cost[i] = selection.best;
       r.second_cost[i] = selection.second;
       r.second_exists[i] = selection.has_second;
       r.unique_fail[i] = selection.unique_fail;
+      r.margin_fail[i] = selection.margin_fail;
       r.refined[i] = selection.refined;
       if (selection.refined) {
         r.cost_minus[i] = h[selection.winner - 1];
@@ -630,15 +646,30 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
 
     // Right view
     right_view(normalized.data(), width, levels, &r.right_disparity[r.index(0, y)]);
+  }
 
-    // Validity before the median
+  finish_frame(config, r);
+  return r;
+}
+
+void finish_frame(const Config& config, FrameResult& r) {
+  if (!r.ran) return;
+  const int width = r.width;
+  const int height = r.height;
+  const size_t pixels = static_cast<size_t>(width) * height;
+
+  // Validity before the median
+  for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
       size_t i = r.index(x, y);
       int d1 = r.winner[i];
       size_t matched = r.index(x - d1, y);
       int right = r.right_disparity[matched];
+      r.unique_fail[i] = uniqueness_fails(config, r.best_cost[i], r.second_exists[i], r.second_cost[i]);
+      r.margin_fail[i] =
+          margin_fails(config, r.best_cost[i], r.second_exists[i], r.second_cost[i], r.total_weight[i]);
       r.lr_fail[i] = config.lr_enable && static_cast<uint32_t>(std::abs(d1 - right)) > config.lr_threshold;
-      bool invalid = r.unique_fail[i] || r.left_invalid[i] || r.right_invalid[matched] || r.lr_fail[i];
+      bool invalid = r.unique_fail[i] || r.margin_fail[i] || r.left_invalid[i] || r.right_invalid[matched] || r.lr_fail[i];
       r.pre_median[i] = invalid ? kInvalidDisparity : r.refined_disparity[i];
     }
   }
@@ -650,6 +681,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     r.disparity = r.pre_median;
   }
   r.output_confidence.assign(pixels, 0);
+  r.invalid_count = 0;
   for (size_t i = 0; i < pixels; ++i) {
     check((r.disparity[i] == kInvalidDisparity) == (r.pre_median[i] == kInvalidDisparity), "median changed validity");
     if (r.disparity[i] == kInvalidDisparity) {
@@ -658,7 +690,6 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
       r.output_confidence[i] = r.confidence[i];
     }
   }
-  return r;
 }
 
 void store_outputs(const Config& config, const FrameResult& result, Memory& memory) {

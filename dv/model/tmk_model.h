@@ -121,7 +121,9 @@ struct Config {
   // 3-bit weight codes, weight = code ? 1 << (code - 1) : 0
   std::array<uint8_t, kWeightEntries> weight_table{};
 
+  // UNIQUENESS RATIO and FLOOR
   uint32_t uniqueness = 1;
+  uint32_t margin_floor = 0;
   bool lr_enable = true;
   uint32_t lr_threshold = 1;
   bool median_enable = true;
@@ -228,6 +230,7 @@ struct FrameResult {
   std::vector<uint64_t> second_cost;
   std::vector<uint8_t> second_exists;
   std::vector<uint8_t> unique_fail;
+  std::vector<uint8_t> margin_fail;
   std::vector<uint8_t> refined;
   std::vector<uint64_t> cost_minus;
   std::vector<uint64_t> cost_plus;
@@ -261,6 +264,12 @@ FrameResult run_frame(const Config& config, const Memory& memory,
 // Same, on sources already in hand. Sizes come from the configuration.
 FrameResult run_source(const Config& config, const SourceFrame& source,
                        const std::vector<std::pair<int, int>>& probes = {});
+
+// Left-right check, validity, median and output planes of a frame from its stored
+// selection and right view. run_source ends with it. Only UNIQUENESS, LR_CTRL and
+// the MEDIAN enable act here alone, so a sweep of those fields can call it again on
+// the same frame instead of running the frame again.
+void finish_frame(const Config& config, FrameResult& result);
 
 // Writes both output planes into memory at base + y * stride, little-endian
 void store_outputs(const Config& config, const FrameResult& result, Memory& memory);
@@ -360,13 +369,19 @@ struct Selection {
   bool has_second = false;
   uint64_t second = 0;
   bool unique_fail = false;
+  bool margin_fail = false;
   bool refined = false;
   uint16_t disparity = 0;
   uint8_t confidence = 0;
 };
 
-// costs[d] for d = 0 to dmax, the candidates of one left pixel
-Selection select_disparity(const Config& config, const uint64_t* costs, int dmax);
+// costs[d] for d = 0 to dmax, the candidates of one left pixel, whose total weight
+// Wt the margin test takes
+Selection select_disparity(const Config& config, const uint64_t* costs, int dmax, uint32_t total_weight);
+
+// The uniqueness test on RATIO and the margin test on FLOOR, true when the test fails
+bool uniqueness_fails(const Config& config, uint64_t best, bool has_second, uint64_t second);
+bool margin_fails(const Config& config, uint64_t best, bool has_second, uint64_t second, uint32_t total_weight);
 
 // Right-view cost (H * r) >> e with e = floor(log2 total) and r = floor(2^(e+9) / total)
 uint64_t normalize_cost(uint64_t horizontal, uint32_t total_weight);

@@ -38,6 +38,7 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
   std::vector<double> column_weight(static_cast<size_t>(width));
   std::vector<double> total_weight(static_cast<size_t>(width));
   std::vector<uint8_t> unique_fail(static_cast<size_t>(width));
+  std::vector<uint8_t> margin_fail(static_cast<size_t>(width));
   std::vector<int> right_disparity(static_cast<size_t>(width));
   std::vector<double> refined(static_cast<size_t>(width));
 
@@ -76,7 +77,7 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
       }
     }
 
-    // Winner, uniqueness and refinement
+    // Winner, uniqueness, margin and refinement
     for (int x = 0; x < width; ++x) {
       const double* h = &horizontal[static_cast<size_t>(x) * levels];
       int dmax = std::min(levels - 1, x);
@@ -93,6 +94,8 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
       }
       double c1 = h[best];
       unique_fail[x] = config.uniqueness != 0 && has_second && 256.0 * c1 >= (256.0 - config.uniqueness) * c2;
+      // Margin test on this model's own total weight
+      margin_fail[x] = has_second && 512.0 * (c2 - c1) < config.margin_floor * total_weight[x];
       double value = best;
       if (config.refine_enable && best > 0 && best < dmax) {
         double den = h[best - 1] + h[best + 1] - 2.0 * c1;
@@ -123,7 +126,7 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
       int d1 = out.winner[i];
       size_t matched = fixed.index(x - d1, y);
       bool lr_fail = config.lr_enable && static_cast<uint32_t>(std::abs(d1 - right_disparity[x - d1])) > config.lr_threshold;
-      bool invalid = unique_fail[x] || fixed.left_invalid[i] || fixed.right_invalid[matched] || lr_fail;
+      bool invalid = unique_fail[x] || margin_fail[x] || fixed.left_invalid[i] || fixed.right_invalid[matched] || lr_fail;
       if (!invalid) out.pre_median[i] = refined[x];
     }
   }

@@ -445,7 +445,7 @@ void test_selection() {
   tmk::Config config;
   {
     const uint64_t h[] = {5, 5, 6, 9};
-    tmk::Selection s = tmk::select_disparity(config, h, 3);
+    tmk::Selection s = tmk::select_disparity(config, h, 3, 0);
     CHECK_EQ(s.winner, 0);
     CHECK_EQ(s.second, 6);
     CHECK(s.has_second);
@@ -455,7 +455,7 @@ void test_selection() {
   }
   {
     const uint64_t h[] = {10, 4, 2, 8};
-    tmk::Selection s = tmk::select_disparity(config, h, 3);
+    tmk::Selection s = tmk::select_disparity(config, h, 3, 0);
     CHECK_EQ(s.winner, 2);
     CHECK(s.refined);
     CHECK_EQ(s.disparity, 28);
@@ -463,11 +463,11 @@ void test_selection() {
     CHECK_EQ(s.confidence, 204);
     tmk::Config flat = config;
     flat.refine_enable = false;
-    CHECK_EQ(tmk::select_disparity(flat, h, 3).disparity, 32);
+    CHECK_EQ(tmk::select_disparity(flat, h, 3, 0).disparity, 32);
   }
   {
     const uint64_t top[] = {9, 7, 5};
-    tmk::Selection s = tmk::select_disparity(config, top, 2);
+    tmk::Selection s = tmk::select_disparity(config, top, 2, 0);
     CHECK_EQ(s.winner, 2);
     CHECK(!s.refined);
     CHECK_EQ(s.disparity, 32);
@@ -477,32 +477,32 @@ void test_selection() {
     const uint64_t down[] = {15, 0, 17, 100};
     const uint64_t below_half[] = {26, 0, 23, 100};
     const uint64_t full[] = {100, 0, 0, 100};
-    CHECK_EQ(tmk::select_disparity(config, up, 3).disparity, 17);
-    CHECK_EQ(tmk::select_disparity(config, down, 3).disparity, 15);
-    CHECK_EQ(tmk::select_disparity(config, below_half, 3).disparity, 16);
-    CHECK_EQ(tmk::select_disparity(config, full, 3).disparity, 16 + 8);
+    CHECK_EQ(tmk::select_disparity(config, up, 3, 0).disparity, 17);
+    CHECK_EQ(tmk::select_disparity(config, down, 3, 0).disparity, 15);
+    CHECK_EQ(tmk::select_disparity(config, below_half, 3, 0).disparity, 16);
+    CHECK_EQ(tmk::select_disparity(config, full, 3, 0).disparity, 16 + 8);
   }
   {
     const uint64_t h[] = {100, 200, 110, 300};
     tmk::Config unique = config;
-    CHECK(!tmk::select_disparity(unique, h, 3).unique_fail);
+    CHECK(!tmk::select_disparity(unique, h, 3, 0).unique_fail);
     unique.uniqueness = 25;
-    CHECK(tmk::select_disparity(unique, h, 3).unique_fail);
+    CHECK(tmk::select_disparity(unique, h, 3, 0).unique_fail);
     unique.uniqueness = 23;
-    CHECK(!tmk::select_disparity(unique, h, 3).unique_fail);
-    CHECK_EQ(tmk::select_disparity(config, h, 3).confidence, 23);
+    CHECK(!tmk::select_disparity(unique, h, 3, 0).unique_fail);
+    CHECK_EQ(tmk::select_disparity(config, h, 3, 0).confidence, 23);
     tmk::Config gain = config;
     gain.conf_gain = 2;
-    CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 92);
+    CHECK_EQ(tmk::select_disparity(gain, h, 3, 0).confidence, 92);
     gain.conf_gain = 4;
-    CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 255);
+    CHECK_EQ(tmk::select_disparity(gain, h, 3, 0).confidence, 255);
   }
   {
     // Ties, the exact limit on both sides and a missing second cost
     auto fails = [&](const uint64_t* h, int dmax, uint32_t ratio) {
       tmk::Config c = config;
       c.uniqueness = ratio;
-      return tmk::select_disparity(c, h, dmax).unique_fail;
+      return tmk::select_disparity(c, h, dmax, 0).unique_fail;
     };
     const uint64_t zeros[] = {0, 0, 0};
     CHECK(!fails(zeros, 2, 0));
@@ -535,7 +535,7 @@ void test_selection() {
     const uint64_t two[] = {5, 3};
     tmk::Config strict = config;
     strict.uniqueness = 255;
-    tmk::Selection s = tmk::select_disparity(strict, two, 1);
+    tmk::Selection s = tmk::select_disparity(strict, two, 1, 0);
     CHECK_EQ(s.winner, 1);
     CHECK(!s.has_second);
     CHECK(!s.unique_fail);
@@ -544,14 +544,14 @@ void test_selection() {
   }
   {
     const uint64_t zeros[] = {0, 0, 0};
-    tmk::Selection s = tmk::select_disparity(config, zeros, 2);
+    tmk::Selection s = tmk::select_disparity(config, zeros, 2, 0);
     CHECK_EQ(s.winner, 0);
     CHECK(s.has_second);
     CHECK_EQ(s.confidence, 0);
     const uint64_t best_zero[] = {0, 4, 9};
-    CHECK_EQ(tmk::select_disparity(config, best_zero, 2).confidence, 255);
+    CHECK_EQ(tmk::select_disparity(config, best_zero, 2, 0).confidence, 255);
     const uint64_t masked[] = {5, 5, 5, 1};
-    CHECK_EQ(tmk::select_disparity(config, masked, 2).winner, 0);
+    CHECK_EQ(tmk::select_disparity(config, masked, 2, 0).winner, 0);
   }
 }
 
@@ -690,6 +690,152 @@ void test_shifted_texture() {
 }
 
 
+// Margin test on the gap between the two best costs per unit of total weight
+void test_margin() {
+  auto select = [](const uint64_t* h, int dmax, uint32_t ratio, uint32_t floor, uint32_t total) {
+    tmk::Config c;
+    c.uniqueness = ratio;
+    c.margin_floor = floor;
+    return tmk::select_disparity(c, h, dmax, total);
+  };
+  auto fails = [&](const uint64_t* h, int dmax, uint32_t floor, uint32_t total) {
+    return select(h, dmax, 0, floor, total).margin_fail;
+  };
+
+  // Floor 0 never fails, ties and the largest total weight included
+  const uint64_t tie[] = {7, 9, 7, 40};
+  const uint64_t zeros[] = {0, 0, 0};
+  CHECK(!fails(tie, 3, 0, tmk::kTotalWeightBound));
+  CHECK(!fails(zeros, 2, 0, tmk::kTotalWeightBound));
+  CHECK(!fails(zeros, 2, 0, 0));
+  CHECK(fails(tie, 3, 1, 1));
+  CHECK(fails(zeros, 2, 255, 1));
+  CHECK(!fails(tie, 3, 255, 0));
+
+  // 512 * 10 = 5 * 1024 = 4 * 1280 passes, one more unit of floor or weight fails
+  const uint64_t gap[] = {300, 100, 250, 110};
+  tmk::Selection s = select(gap, 3, 0, 5, 1024);
+  CHECK_EQ(s.winner, 1);
+  CHECK_EQ(s.second, 110);
+  CHECK(!s.margin_fail);
+  CHECK(fails(gap, 3, 5, 1025));
+  CHECK(fails(gap, 3, 6, 1024));
+  CHECK(!fails(gap, 3, 4, 1280));
+  CHECK(fails(gap, 3, 4, 1281));
+  CHECK(!fails(gap, 3, 4, 1279));
+
+  // No second cost
+  const uint64_t two[] = {5, 3};
+  const uint64_t one[] = {0};
+  CHECK(!fails(two, 1, 255, tmk::kTotalWeightBound));
+  CHECK(!fails(one, 0, 255, tmk::kTotalWeightBound));
+
+  // Largest total weight at floor 255: 255 * 3,936,256 = 512 * 1,960,440
+  const uint64_t bound = tmk::kHorizontalBound;
+  const uint64_t low_pass[] = {0, 90000000, 1960440};
+  const uint64_t low_fail[] = {0, 90000000, 1960439};
+  const uint64_t high_pass[] = {bound - 1960440, bound, bound};
+  const uint64_t high_fail[] = {bound - 1960439, bound, bound};
+  const uint64_t widest[] = {0, bound, bound};
+  CHECK(!fails(low_pass, 2, 255, tmk::kTotalWeightBound));
+  CHECK(fails(low_fail, 2, 255, tmk::kTotalWeightBound));
+  CHECK(!fails(high_pass, 2, 255, tmk::kTotalWeightBound));
+  CHECK(fails(high_fail, 2, 255, tmk::kTotalWeightBound));
+  CHECK(!fails(widest, 2, 255, tmk::kTotalWeightBound));
+  CHECK(fails(low_pass, 2, 255, tmk::kTotalWeightBound + 1));
+
+  // Large costs 1% apart pass the ratio test and fail the margin test
+  const uint64_t close[] = {1000, 2000, 1010};
+  s = select(close, 2, 1, 8, 1024);
+  CHECK(!s.unique_fail);
+  CHECK(s.margin_fail);
+  s = select(close, 2, 1, 0, 1024);
+  CHECK(!s.unique_fail);
+  CHECK(!s.margin_fail);
+
+  // Small costs of a pixel with little weight fail the ratio test and pass the margin test
+  const uint64_t small[] = {10, 50, 11};
+  s = select(small, 2, 32, 1, 100);
+  CHECK(s.unique_fail);
+  CHECK(!s.margin_fail);
+  s = select(small, 2, 23, 1, 100);
+  CHECK(!s.unique_fail);
+  CHECK(!s.margin_fail);
+  s = select(small, 2, 32, 5, 103);
+  CHECK(s.unique_fail);
+  CHECK(s.margin_fail);
+
+  // Register field and the free functions
+  tmk::Config config;
+  uint32_t value = 0;
+  CHECK(config.write_register(tmk::reg::kUniqueness, 0xFFFFFFFF));
+  CHECK_EQ(config.uniqueness, 255);
+  CHECK_EQ(config.margin_floor, 255);
+  CHECK(config.read_register(tmk::reg::kUniqueness, value));
+  CHECK_EQ(value, 0xFFFF);
+  CHECK(config.write_register(tmk::reg::kUniqueness, 0x12345678));
+  CHECK_EQ(config.uniqueness, 0x78);
+  CHECK_EQ(config.margin_floor, 0x56);
+  CHECK(config.read_register(tmk::reg::kUniqueness, value));
+  CHECK_EQ(value, 0x5678);
+  CHECK(tmk::margin_fails(config, 100, true, 101, 10));
+  CHECK(!tmk::margin_fails(config, 100, false, 101, 10));
+  CHECK(!tmk::uniqueness_fails(config, 100, false, 100));
+}
+
+// Gray 64x16 frame at 16 levels, uniqueness ratio 0. C1 = 0 at d1 = 0. For x from
+// 2 to 15 C2 = 64 * 6144 * 2 and Wt = 64 * 1024 * (x + 16), so the margin test
+// fails when 6144 < f (x + 16). At x = 16 C2 = 64 * 6144 and Wt = 64 * 1024 * 31,
+// so it fails when 3072 < 31 f. From x = 17 on C2 ties with C1 and fails for f > 0.
+void test_margin_frame() {
+  tmk::Config config = tmk::Config::for_frame(64, 16, 16);
+  config.uniqueness = 0;
+  const std::pair<uint32_t, int> last_valid[] = {{0, 63}, {1, 16}, {99, 16}, {100, 15}, {255, 8}};
+  for (const auto& entry : last_valid) {
+    config.margin_floor = entry.first;
+    tmk::FrameResult fixed = tmk::run_source(config, grey_source(64, 16, 128));
+    tmk::DoubleResult real = tmk::run_double(config, fixed);
+    bool fixed_ok = true;
+    bool real_ok = true;
+    for (int y = 0; y < 16; ++y) {
+      for (int x = 0; x < 64; ++x) {
+        size_t i = fixed.index(x, y);
+        bool valid = x <= entry.second;
+        fixed_ok = fixed_ok && (fixed.pre_median[i] != tmk::kInvalidDisparity) == valid &&
+                   fixed.margin_fail[i] == !valid && !fixed.unique_fail[i];
+        real_ok = real_ok && (real.valid[i] != 0) == valid;
+      }
+    }
+    if (!fixed_ok || !real_ok) std::printf("  floor %u\n", entry.first);
+    CHECK(fixed_ok);
+    CHECK(real_ok);
+    CHECK_EQ(fixed.total_weight[fixed.index(8, 3)], 64 * 1024 * 24);
+  }
+
+  // finish_frame on a finished frame gives the outputs of a fresh run
+  tmk::Config textured = tmk::Config::for_frame(64, 32, 16);
+  tmk::SourceFrame source = shifted_source(64, 32, 4);
+  tmk::FrameResult swept = tmk::run_source(textured, source);
+  size_t margin_failures = 0;
+  for (uint32_t floor : {40u, 0u, 255u, 8u}) {
+    textured.margin_floor = floor;
+    textured.uniqueness = floor == 8 ? 16 : 1;
+    tmk::finish_frame(textured, swept);
+    tmk::FrameResult fresh = tmk::run_source(textured, source);
+    CHECK(swept.disparity == fresh.disparity);
+    CHECK(swept.pre_median == fresh.pre_median);
+    CHECK(swept.margin_fail == fresh.margin_fail);
+    CHECK(swept.unique_fail == fresh.unique_fail);
+    CHECK(swept.output_confidence == fresh.output_confidence);
+    CHECK_EQ(swept.invalid_count, fresh.invalid_count);
+    size_t failures = 0;
+    for (uint8_t flag : fresh.margin_fail) failures += flag;
+    if (floor == 0) CHECK_EQ(failures, 0);
+    if (floor == 255) margin_failures = failures;
+  }
+  CHECK(margin_failures > 0 && margin_failures < swept.margin_fail.size());
+}
+
 // A direct per-pixel reading of the algorithm on random small frames, checked
 // against the row-streaming model
 struct NaiveFrame {
@@ -768,11 +914,15 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
     }
     return sum;
   };
-  auto normalized = [&](int x, int y, int d) -> uint64_t {
+  auto total_weight = [&](int x, int y) {
     uint64_t total = 0;
     for (int i = -15; i <= 15; ++i) {
       if (x + i >= 0 && x + i < width) total += weight(idx(x, y), idx(x + i, y)) * column_weight(x + i, y);
     }
+    return total;
+  };
+  auto normalized = [&](int x, int y, int d) -> uint64_t {
+    uint64_t total = total_weight(x, y);
     if (total == 0) return 0;
     int e = 0;
     while ((uint64_t{2} << e) <= total) ++e;
@@ -815,7 +965,8 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
         value += offset < 0 ? -std::floor(-offset + 0.5) : std::floor(offset + 0.5);
       }
       bool unique_fail = config.uniqueness != 0 && second && 256 * c1 >= (256 - config.uniqueness) * c2;
-      bool invalid = unique_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - best, y)] ||
+      bool margin_fail = second && 512 * (c2 - c1) < config.margin_floor * total_weight(x, y);
+      bool invalid = unique_fail || margin_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - best, y)] ||
                      (config.lr_enable && static_cast<uint32_t>(std::abs(best - out.right[idx(x - best, y)])) >
                                               config.lr_threshold);
       out.winner[idx(x, y)] = best;
@@ -840,6 +991,7 @@ void test_naive_random() {
     config.weight_shift = static_cast<uint32_t>(random.range(0, 3));
     for (auto& code : config.weight_table) code = static_cast<uint8_t>(random.range(0, 7));
     config.uniqueness = static_cast<uint32_t>(random.range(0, 40));
+    config.margin_floor = random.range(0, 1) ? static_cast<uint32_t>(random.range(0, 255)) : 0;
     config.lr_threshold = static_cast<uint32_t>(random.range(0, 2));
     config.outside_policy = static_cast<uint32_t>(random.range(0, 1));
 
@@ -1147,6 +1299,8 @@ int main() {
       {"bounds_reached", test_bounds_reached},
       {"weights", test_weights},
       {"selection", test_selection},
+      {"margin", test_margin},
+      {"margin_frame", test_margin_frame},
       {"right_view", test_right_view},
       {"median", test_median},
       {"shifted_texture", test_shifted_texture},
