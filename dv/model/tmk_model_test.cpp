@@ -1258,8 +1258,11 @@ void test_accuracy_checks() {
   CHECK(distinct);
   CHECK(accuracy_shape);
   for (int kind = 0; kind < 4; ++kind) CHECK_EQ(per_kind[kind], tmk::kTuningScenesPerKind);
-  CHECK(tuning[4].name == "steps-2");
-  CHECK_EQ(tuning[4].params.seed, tmk::kTuningSceneSeed + tmk::kTuningKindSeedStep + 1);
+  const tmk::TuningScene& steps_two = tuning[tmk::kTuningScenesPerKind + 1];
+  CHECK(steps_two.name == "steps-2");
+  CHECK_EQ(steps_two.params.seed, 5011);
+  CHECK(tuning.back().name == "flat-8");
+  CHECK_EQ(tuning.back().params.seed, 5037);
   tmk::SceneParams copied = tuning[0].params;
   copied.seed = scenes[0].seed;
   CHECK(tmk::same_scene(copied, scenes[0]));

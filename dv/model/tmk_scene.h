@@ -89,10 +89,12 @@ bool same_scene(const SceneParams& first, const SceneParams& second);
 // Scene set for choosing register values, kept apart from the accuracy scene set.
 // The same kinds, size and levels, kTuningScenesPerKind scenes of each kind. Scene n
 // of kind k (slanted, steps, periodic, flat) is named after its kind and n + 1 and is rendered
-// from seed kTuningSceneSeed + kTuningKindSeedStep * k + n.
+// from seed kTuningSceneSeed + kTuningKindSeedStep * k + n, so the kinds take seeds
+// 5000 to 5007, 5010 to 5017, 5020 to 5027 and 5030 to 5037.
 constexpr uint64_t kTuningSceneSeed = 5000;
 constexpr uint64_t kTuningKindSeedStep = 10;
-constexpr int kTuningScenesPerKind = 3;
+constexpr int kTuningScenesPerKind = 8;
+static_assert(kTuningScenesPerKind <= static_cast<int>(kTuningKindSeedStep), "tuning seeds of two kinds overlap");
 
 struct TuningScene {
   std::string name;
