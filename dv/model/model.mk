@@ -48,6 +48,6 @@ model-accuracy: $(MODEL_BUILD)/tmk_accuracy
 model-accuracy-parts: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy --parts
 
-# UNIQUENESS swept on the tuning scene set, which shares no scene with the accuracy set
+# UNIQUENESS RATIO and FLOOR swept on the tuning scene set, which shares no scene with the accuracy set
 model-tuning: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy --tuning

@@ -112,17 +112,36 @@ void print_parts() {
   std::printf("Percent of the non-occluded pixels. raw off: the integer winner more than one level off.\n");
 }
 
-// Ratios of the uniqueness sweep, fixed once so that runs compare
-constexpr uint32_t kTuningRatios[] = {0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96, 128};
+// Grid of the UNIQUENESS sweep, fixed before the first run so that runs compare.
+// Every ratio is nonzero, so a tie between C1 and C2 fails at each of them.
+constexpr uint32_t kTuningRatios[] = {1, 2, 4, 8, 16, 32};
+constexpr uint32_t kTuningFloors[] = {0, 2, 4, 8, 12, 16, 24, 32, 48, 64};
 
 bool within_bad_limit(const tmk::AccuracyCount& count) {
   long double limit = static_cast<long double>(tmk::kAccuracyBadLimit) * count.considered;
   return static_cast<long double>(count.bad) * 100 <= limit;
 }
 
-// Sweeps UNIQUENESS over the tuning scene set with every other register at its
-// reset value, and picks the lowest ratio whose pooled bad rate meets the limit.
-// The accuracy scene set is read only to prove that the two sets are apart.
+struct TuningSetting {
+  uint32_t ratio = 0;
+  uint32_t floor = 0;
+  tmk::AccuracyCount pooled;
+  tmk::AccuracyCount by_kind[4];
+};
+
+tmk::Config tuning_config(const tmk::SceneParams& params, uint32_t ratio, uint32_t floor) {
+  tmk::Config config = config_for(params);
+  config.uniqueness = ratio;
+  config.margin_floor = floor;
+  return config;
+}
+
+// Sweeps the RATIO and FLOOR fields of UNIQUENESS over the tuning scene set with
+// every other register at its reset value. Among the settings whose pooled bad
+// rate meets the limit it picks the lowest pooled invalid share, ties to the lower
+// ratio and then the lower floor. Each frame runs once, and finish_frame applies
+// every setting to it. The accuracy scene set is read only to prove that the two
+// sets are apart.
 int run_tuning() {
   std::vector<std::string> overlap = tmk::tuning_scenes_in_accuracy_set();
   for (const std::string& name : overlap) {
@@ -131,89 +150,114 @@ int run_tuning() {
   if (!overlap.empty()) return 1;
 
   std::vector<tmk::TuningScene> scenes = tmk::tuning_scenes();
-  std::vector<tmk::StereoFrame> frames;
-  for (const tmk::TuningScene& scene : scenes) frames.push_back(tmk::render_scene(scene.params));
   const tmk::SceneKind kinds[] = {tmk::SceneKind::kSlanted, tmk::SceneKind::kSteps, tmk::SceneKind::kPeriodic,
                                   tmk::SceneKind::kFlat};
+  std::vector<TuningSetting> settings;
+  for (uint32_t ratio : kTuningRatios) {
+    for (uint32_t floor : kTuningFloors) {
+      TuningSetting setting;
+      setting.ratio = ratio;
+      setting.floor = floor;
+      settings.push_back(setting);
+    }
+  }
 
   std::printf("tuning scene set:");
   for (const tmk::TuningScene& scene : scenes) {
     std::printf(" %s (seed %llu)", scene.name.c_str(), static_cast<unsigned long long>(scene.params.seed));
   }
   std::printf("\nfixed-point model, every register but UNIQUENESS at its reset value\n\n");
-  std::printf("%5s | %6s %7s %6s", "", "pooled", "", "");
-  for (tmk::SceneKind kind : kinds) std::printf(" | %-14s", tmk::scene_kind_name(kind));
-  std::printf("\n%5s | %6s %7s %6s", "ratio", "bad", "invalid", "strict");
-  for (size_t k = 0; k < 4; ++k) std::printf(" | %6s %7s", "bad", "invalid");
-  std::printf("\n");
 
-  std::vector<tmk::AccuracyCount> pooled;
-  for (uint32_t ratio : kTuningRatios) {
-    tmk::AccuracyCount total;
-    tmk::AccuracyCount by_kind[4];
-    for (size_t s = 0; s < scenes.size(); ++s) {
-      tmk::Config config = config_for(scenes[s].params);
-      config.uniqueness = ratio;
-      tmk::Config others = config;
-      others.uniqueness = tmk::Config().uniqueness;
-      if (!tmk::at_reset_settings(others)) {
-        std::fprintf(stderr, "tmk_accuracy: a register other than UNIQUENESS left its reset value\n");
-        return 1;
-      }
-      tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(frames[s]));
-      if (!fixed.ran) {
-        std::fprintf(stderr, "tmk_accuracy: configuration rejected, errors 0x%x\n", fixed.config_errors);
-        return 1;
-      }
-      tmk::AccuracyCount count = tmk::count_accuracy(frames[s], fixed.disparity.data());
-      total.add(count);
-      for (size_t k = 0; k < 4; ++k) {
-        if (scenes[s].params.kind == kinds[k]) by_kind[k].add(count);
-      }
-    }
-    if (total.considered == 0) {
-      std::fprintf(stderr, "tmk_accuracy: no non-occluded pixel in the tuning scene set\n");
+  // One run per scene, every setting applied to its stored selection
+  std::vector<tmk::StereoFrame> frames;
+  for (const tmk::TuningScene& scene : scenes) {
+    frames.push_back(tmk::render_scene(scene.params));
+    tmk::Config config = tuning_config(scene.params, settings[0].ratio, settings[0].floor);
+    tmk::Config others = config;
+    others.uniqueness = tmk::Config().uniqueness;
+    others.margin_floor = tmk::Config().margin_floor;
+    if (!tmk::at_reset_settings(others)) {
+      std::fprintf(stderr, "tmk_accuracy: a register other than UNIQUENESS left its reset value\n");
       return 1;
     }
-    std::printf("%5u | %6.2f %7.2f %6.2f", ratio, total.bad_percent(), total.invalid_percent(),
-                total.strict_percent());
-    for (const tmk::AccuracyCount& count : by_kind) {
+    tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(frames.back()));
+    if (!fixed.ran) {
+      std::fprintf(stderr, "tmk_accuracy: configuration rejected, errors 0x%x\n", fixed.config_errors);
+      return 1;
+    }
+    for (TuningSetting& setting : settings) {
+      tmk::finish_frame(tuning_config(scene.params, setting.ratio, setting.floor), fixed);
+      tmk::AccuracyCount count = tmk::count_accuracy(frames.back(), fixed.disparity.data());
+      setting.pooled.add(count);
+      for (size_t k = 0; k < 4; ++k) {
+        if (scene.params.kind == kinds[k]) setting.by_kind[k].add(count);
+      }
+    }
+  }
+  if (settings[0].pooled.considered == 0) {
+    std::fprintf(stderr, "tmk_accuracy: no non-occluded pixel in the tuning scene set\n");
+    return 1;
+  }
+
+  std::printf("%5s %5s | %6s %7s %6s", "", "", "pooled", "", "");
+  for (tmk::SceneKind kind : kinds) std::printf(" | %-14s", tmk::scene_kind_name(kind));
+  std::printf("\n%5s %5s | %6s %7s %6s", "ratio", "floor", "bad", "invalid", "strict");
+  for (size_t k = 0; k < 4; ++k) std::printf(" | %6s %7s", "bad", "invalid");
+  std::printf("\n");
+  for (const TuningSetting& setting : settings) {
+    std::printf("%5u %5u | %6.2f %7.2f %6.2f", setting.ratio, setting.floor, setting.pooled.bad_percent(),
+                setting.pooled.invalid_percent(), setting.pooled.strict_percent());
+    for (const tmk::AccuracyCount& count : setting.by_kind) {
       std::printf(" | %6.2f %7.2f", count.bad_percent(), count.invalid_percent());
     }
-    std::printf("\n");
-    std::fflush(stdout);
-    pooled.push_back(total);
+    std::printf("%s\n", within_bad_limit(setting.pooled) ? "" : "  above limit");
   }
   std::printf("Percent of the non-occluded pixels, pooled over the scenes of the set or of one kind.\n\n");
 
-  size_t chosen = pooled.size();
+  // Every setting counts the same non-occluded pixels, so invalid counts compare directly
+  size_t chosen = settings.size();
   size_t lowest_bad = 0;
-  for (size_t k = 0; k < pooled.size(); ++k) {
-    if (chosen == pooled.size() && within_bad_limit(pooled[k])) chosen = k;
-    if (pooled[k].bad * pooled[lowest_bad].considered < pooled[lowest_bad].bad * pooled[k].considered) lowest_bad = k;
+  for (size_t k = 0; k < settings.size(); ++k) {
+    const tmk::AccuracyCount& count = settings[k].pooled;
+    if (count.considered != settings[0].pooled.considered) {
+      std::fprintf(stderr, "tmk_accuracy: settings counted different pixels\n");
+      return 1;
+    }
+    if (within_bad_limit(count) && (chosen == settings.size() || count.invalid < settings[chosen].pooled.invalid)) {
+      chosen = k;
+    }
+    if (count.bad < settings[lowest_bad].pooled.bad) lowest_bad = k;
   }
-  if (chosen == pooled.size()) {
-    std::printf("no ratio meets the %.0f%% limit on the tuning scene set, the lowest bad rate is %.2f%% at ratio %u\n",
-                tmk::kAccuracyBadLimit, pooled[lowest_bad].bad_percent(), kTuningRatios[lowest_bad]);
+  if (chosen == settings.size()) {
+    std::printf("no setting meets the %.0f%% limit on the tuning scene set, the lowest bad rate is %.2f%% at "
+                "ratio %u, floor %u\n",
+                tmk::kAccuracyBadLimit, settings[lowest_bad].pooled.bad_percent(), settings[lowest_bad].ratio,
+                settings[lowest_bad].floor);
     return 0;
   }
-  std::printf("chosen UNIQUENESS: %u, the lowest ratio whose pooled bad rate (%.2f%%) meets the %.0f%% limit\n",
-              kTuningRatios[chosen], pooled[chosen].bad_percent(), tmk::kAccuracyBadLimit);
+  const TuningSetting& best = settings[chosen];
+  std::printf("chosen UNIQUENESS: ratio %u, floor %u (word 0x%04X), the lowest invalid share (%.2f%%) among the "
+              "settings whose pooled bad rate meets the %.0f%% limit (%.2f%%)\n",
+              best.ratio, best.floor, best.ratio | (best.floor << 8), best.pooled.invalid_percent(),
+              tmk::kAccuracyBadLimit, best.pooled.bad_percent());
 
-  // Margins to the double model at the chosen ratio, for information
+  // Margins to the double model at the chosen setting, for information
   tmk::AccuracyCount fixed_total;
   tmk::AccuracyCount real_total;
   for (size_t s = 0; s < scenes.size(); ++s) {
-    tmk::Config config = config_for(scenes[s].params);
-    config.uniqueness = kTuningRatios[chosen];
+    tmk::Config config = tuning_config(scenes[s].params, best.ratio, best.floor);
     tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(frames[s]));
     tmk::DoubleResult real = tmk::run_double(config, fixed);
     fixed_total.add(tmk::count_accuracy(frames[s], fixed.disparity.data()));
     real_total.add(tmk::count_accuracy(frames[s], real.disparity));
   }
-  std::printf("double model at ratio %u: %.2f%% bad, %.2f%% invalid, %.2f%% strict "
+  if (fixed_total.bad != best.pooled.bad || fixed_total.invalid != best.pooled.invalid) {
+    std::fprintf(stderr, "tmk_accuracy: a fresh run differs from the sweep at the chosen setting\n");
+    return 1;
+  }
+  std::printf("double model at ratio %u, floor %u: %.2f%% bad, %.2f%% invalid, %.2f%% strict "
               "(fixed point %+.2f and %+.2f points)\n",
-              kTuningRatios[chosen], real_total.bad_percent(), real_total.invalid_percent(),
+              best.ratio, best.floor, real_total.bad_percent(), real_total.invalid_percent(),
               real_total.strict_percent(), fixed_total.bad_percent() - real_total.bad_percent(),
               fixed_total.invalid_percent() - real_total.invalid_percent());
   return 0;
