@@ -211,20 +211,26 @@ far wider than the 31-pixel window, which no local matcher resolves. The target
 counts only the pixels that such a matcher gets wrong without marking them
 invalid.
 
-The reset value of ``UNIQUENESS`` was chosen on a tuning scene set that
-shares no scene with the accuracy scene set. It holds three scenes of each of
-the four kinds, at the same size and levels and with identity meshes, rendered
-from seeds 5000 to 5002 (slanted), 5010 to 5012 (steps), 5020 to 5022
-(periodic) and 5030 to 5032 (flat) by ``tuning_scenes`` in the renderer.
+The reset value of ``UNIQUENESS`` is chosen on a tuning scene set that
+shares no scene with the accuracy scene set. Its scenes have the four kinds of
+the accuracy set, the same size and levels and identity meshes, and
+``tuning_scenes`` in the renderer gives them next to ``accuracy_scenes``.
 ``make model-tuning`` runs the fixed-point model on this set with every other
-register at its reset value, for the ratios of a grid fixed before the first
-run (0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96 and 128), and fails when a
-tuning scene equals an accuracy scene. The rule takes the lowest
-ratio whose pooled bad rate meets the specification's 6% limit, so that the
-invalid share stays as low as the limit allows. It picked 1. The accuracy scene
-set was not used for the choice.
+register at its reset value, and it fails when a tuning scene equals an
+accuracy scene or when a register other than ``UNIQUENESS`` leaves its reset
+value. The accuracy scene set was used for neither of the two choices below.
 
-.. list-table:: Uniqueness sweep on the tuning scene set, fixed-point model, pooled percent of the non-occluded pixels (``make model-tuning``)
+First attempt, three scenes per kind
+------------------------------------
+
+The first attempt had three scenes of each kind, rendered from seeds 5000 to
+5002 (slanted), 5010 to 5012 (steps), 5020 to 5022 (periodic) and 5030 to 5032
+(flat), and only the ratio field. The sweep ran the ratios of a grid fixed
+before the first run (0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96 and 128). The
+rule took the lowest ratio whose pooled bad rate meets the specification's 6%
+limit, so that the invalid share stays as low as the limit allows. It picked 1.
+
+.. list-table:: First attempt, uniqueness ratio sweep on three scenes per kind, fixed-point model, pooled percent of the non-occluded pixels (``make model-tuning``)
    :header-rows: 1
 
    * - ``UNIQUENESS``
@@ -284,16 +290,220 @@ set was not used for the choice.
      - 31.55
      - 32.93
 
-At the chosen ratio ``make model-tuning`` also runs the double model, which has
+At the chosen ratio ``make model-tuning`` also ran the double model, which had
 a bad rate of 5.71% and an invalid share of 16.29% on the same set. The
-fixed-point model is 0.12 points below it in bad rate and 0.48 points above it
+fixed-point model was 0.12 points below it in bad rate and 0.48 points above it
 in invalid share. Most of the gain from ratio 0 to 1 is in the flat scenes
 (10.08% to 5.57% bad), where the best and the second cost often tie and a tie
-now fails the test at every nonzero ratio.
+fails the test at every nonzero ratio.
 
-With the reset value 1, ``make model-accuracy`` measures a pooled bad rate of
-6.57% for the fixed-point model and 6.89% for the double model on the accuracy
-scene set, so the specification's 6% limit is still missed there.
+With ratio 1, ``make model-accuracy`` measured a pooled bad rate of 6.57% for
+the fixed-point model and 6.89% for the double model on the accuracy scene set,
+so the specification's 6% limit was still missed there.
+
+Second attempt, eight scenes per kind
+-------------------------------------
+
+Three scenes per kind gave a choice with no margin for the spread between
+scenes of one kind. The set therefore grew to eight scenes per kind. The first three of
+each kind are kept, and five are added, so the kinds take the seeds 5000 to
+5007 (``slanted-1`` to ``slanted-8``), 5010 to 5017, 5020 to 5027 and 5030 to
+5037 (``flat-8``).
+
+The second attempt also has the margin test of the specification, so
+``make model-tuning`` sweeps both fields of ``UNIQUENESS`` over a grid fixed
+before the run: RATIO 1, 2, 4, 8, 16 and 32, at each of which a tie between
+``C1`` and ``C2`` fails, by FLOOR 0, 2, 4, 8, 12, 16, 24, 32, 48 and 64. Each
+tuning frame runs once, and the model's ``finish_frame`` applies every setting
+to its stored costs, so the sweep takes under two minutes. The rule is the
+first attempt's with two fields. Among the settings whose pooled bad rate meets
+the 6% limit, it takes the one with the lowest pooled invalid share, and a tie
+goes to the lower ratio and then to the lower floor.
+
+.. list-table:: Second attempt, pooled bad rate in percent by RATIO (rows) and FLOOR (columns), fixed-point model on the tuning scene set (``make model-tuning``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - RATIO
+     - 0
+     - 2
+     - 4
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - 1
+     - 5.76
+     - 5.47
+     - 5.14
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 2
+     - 5.67
+     - 5.47
+     - 5.14
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 4
+     - 5.52
+     - 5.38
+     - 5.13
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 8
+     - 5.21
+     - 5.13
+     - 4.97
+     - 4.46
+     - 3.91
+     - 3.42
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 16
+     - 4.62
+     - 4.56
+     - 4.47
+     - 4.15
+     - 3.79
+     - 3.38
+     - 2.62
+     - 2.08
+     - 1.42
+     - 1.02
+   * - 32
+     - 3.61
+     - 3.56
+     - 3.50
+     - 3.28
+     - 3.05
+     - 2.83
+     - 2.40
+     - 1.99
+     - 1.38
+     - 0.99
+
+.. list-table:: Second attempt, pooled invalid share in percent by RATIO (rows) and FLOOR (columns), same runs
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - RATIO
+     - 0
+     - 2
+     - 4
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - 1
+     - 16.58
+     - 17.04
+     - 17.58
+     - 18.67
+     - 19.65
+     - 20.53
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 2
+     - 16.72
+     - 17.05
+     - 17.59
+     - 18.68
+     - 19.65
+     - 20.53
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 4
+     - 16.99
+     - 17.20
+     - 17.62
+     - 18.69
+     - 19.65
+     - 20.54
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 8
+     - 17.54
+     - 17.67
+     - 17.92
+     - 18.75
+     - 19.69
+     - 20.57
+     - 22.06
+     - 23.21
+     - 24.88
+     - 26.11
+   * - 16
+     - 18.63
+     - 18.71
+     - 18.87
+     - 19.37
+     - 19.97
+     - 20.70
+     - 22.14
+     - 23.28
+     - 24.92
+     - 26.13
+   * - 32
+     - 20.72
+     - 20.78
+     - 20.88
+     - 21.20
+     - 21.56
+     - 21.93
+     - 22.73
+     - 23.59
+     - 25.13
+     - 26.31
+
+Every setting of the grid meets the limit on the tuning set, so every invalid
+share above took part in the rule. The lowest is 16.58% at ratio 1 and floor 0,
+which is also the setting with the highest bad rate (5.76%). The rule therefore
+chose ratio 1 and floor 0 again, and the reset value of ``UNIQUENESS`` stays
+0x0001. At that setting the double model has a bad rate of 5.93% and an invalid
+share of 16.19% on the tuning set, so the fixed-point model is 0.18 points
+below it in bad rate and 0.39 points above it in invalid share. The floor
+lowers the bad rate of the periodic and flat scenes at a lower cost in invalid
+pixels than a higher ratio does. For example floor 12 at ratio 1 gives 3.92%
+bad and 19.65% invalid, while ratio 32 at floor 0 gives 3.61% bad and 20.72%
+invalid. The rule does not weigh that, because it takes the least invalid
+setting that meets the limit, and the enlarged set still put the setting
+without a floor within the limit.
+
+With the reset value 0x0001 ``make model-accuracy`` measures the same figures
+as in the first attempt, because the setting is the same and a floor of 0
+never fails the margin test. The pooled bad rate is 6.57% for the fixed-point
+model and 6.89% for the double model, so the specification's 6% limit is
+missed on the accuracy scene set. Both margins to the double model hold (bad
+rate 0.32 points below it, invalid share 0.22 points above it).
 
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
