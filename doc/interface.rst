@@ -389,7 +389,7 @@ Register map
    * - 0x080
      - ``UNIQUENESS``
      - RW
-     - 1
+     - 0x0001
      - ``[7:0]`` RATIO, the uniqueness ratio ``r``, and ``[15:8]`` FLOOR,
        the margin floor ``f``
    * - 0x084
@@ -615,8 +615,9 @@ Reset values
 
 The reset values form a legal configuration: 1280 by 800 at 128 levels, every
 base 0, the smallest legal strides, the default census pattern and weight table
-below, uniqueness ratio 1, the left-right check on with threshold 1, the median
-and refinement on, confidence gain 0 and the invalid outside policy.
+below, uniqueness ratio 1 and margin floor 0 (the margin test off), the
+left-right check on with threshold 1, the median and refinement on, confidence
+gain 0 and the invalid outside policy.
 
 The default census pattern has six points:
 
