@@ -225,7 +225,9 @@ rectification), ``census`` (programmable census and weights), ``refine``,
 ``conf`` (uniqueness and confidence), ``lr``, ``median``, ``errors`` (error
 abort and recovery, software abort) and ``reset`` (reset in mid-frame). Tests on
 the first-release path set ``POST_CTRL`` and ``LR_CTRL`` to 0 and compare
-disparity and validity only.
+disparity and validity only. Every test whose features leave out ``conf`` sets
+``UNIQUENESS`` to 0 instead of relying on its reset value, so that the
+uniqueness test stays off in it.
 
 .. list-table::
    :header-rows: 1
