@@ -65,6 +65,8 @@ One test can be run by hand, for example::
      - ``all`` (disparity, validity and confidence), ``disp`` (disparity and validity) or ``none``
    * - ``--limit``, ``--accuracy``, ``--refine-check``
      - Throughput limit in cycles per pixel, the accuracy target, the refinement target
+   * - ``--expect-invalid-row``, ``--expect-gray``, ``--expect-unique``
+     - Checks of the output against the specification beside the model comparison (see `Uniqueness checks`_ for the last two)
    * - ``--aborts``
      - The rounds of the ``held-abort`` scenario (see `Aborts with held reads`_)
    * - ``--seed``, ``--timeout``
@@ -215,6 +217,30 @@ Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
 
+Uniqueness checks
+=================
+
+Two options check the uniqueness test beyond the model comparison, so that a
+test of the rule cannot pass on a frame where the rule never acts.
+
+``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
+requires what the specification states for it, independently of the model.
+With ``UNIQUENESS`` above 0 every pixel with ``x >= 2`` is invalid and the
+pixels of columns 0 and 1 are valid at disparity 0. With ``UNIQUENESS`` at 0
+every pixel is valid at disparity 0. Under ``--compare all`` every confidence
+must be 0 as well. The check fails when a rendered source plane is not uniform
+or a mesh is not the identity.
+
+``--expect-unique`` recomputes the test at every pixel from the model's ``C1``
+and ``C2`` and the ratio, requires the model's outcome to agree, and requires
+every failing pixel to be 0xFFFF in memory (with confidence 0 under
+``--compare all``). The value names what the frame must contain. With ``ties``
+it must hold a failing tie (``C1 = C2``) and a failing tie at cost 0. With
+``ratio`` it must hold a failing pixel with ``C1 < C2`` and a pixel with a
+second cost that passes. The check fails when ``UNIQUENESS`` is 0. Each checked
+frame prints its counts of ties, ties at 0, other failing pixels, passing
+pixels and pixels on the boundary ``256 C1 = (256 - r) C2``.
+
 Tests
 =====
 
@@ -255,7 +281,7 @@ uniqueness test stays off in it.
      - The smallest frame and range
    * - ``path_gray_uniform``
      - path
-     - Uniform gray frame, where every cost ties and the lowest disparity wins
+     - Uniform gray frame, where every cost ties and the lowest disparity wins, with the uniqueness test off. Every pixel must be valid at disparity 0 (``--expect-gray``)
    * - ``path_left_edge_d128``
      - path
      - 64 columns at 128 levels, so most candidates reach left of column 0
@@ -321,10 +347,13 @@ uniqueness test stays off in it.
      - Repeated texture at 16 levels over 96 columns, so winners sit at 0 and at ``D - 1`` itself, where the output stays integer
    * - ``conf_gain_uniqueness``
      - path, conf
-     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel
+     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel. Pixels with ``C1 < C2`` must both fail and pass the test (``--expect-unique ratio``)
    * - ``conf_gray_ties``
      - path, conf
-     - Uniqueness and confidence when every cost ties
+     - Uniform gray frame at ratio 10, where every cost ties at 0. Every pixel with ``x >= 2`` must be invalid with confidence 0 and columns 0 and 1 valid at disparity 0 (``--expect-gray``), and the ties must fail (``--expect-unique ties``)
+   * - ``conf_flat_ties``
+     - path, refine, conf
+     - Flat patches wider than the window in a textured scene, 192 by 96 at 48 levels, ratio 4, refinement on. Ties between ``C1`` and ``C2``, some at cost 0, must fail the test and leave their pixels invalid (``--expect-unique ties``)
    * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
      - path, lr
      - Left-right check at threshold 1, and at threshold 0 with 128 levels
@@ -561,6 +590,10 @@ build.
        value, so every cost ties
      - model
      - ``path_gray_uniform``, ``conf_gray_ties``
+   * - ``uniqueness_tie.failed``
+     - The uniqueness test is on and some pixel fails it with ``C1 = C2``
+     - model
+     - ``conf_gray_ties``, ``conf_flat_ties``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model

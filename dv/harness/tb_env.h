@@ -53,6 +53,7 @@ struct FrameFacts {
   bool gray_uniform = false;
   bool outside = false;
   bool outside_invalid = false;
+  bool unique_tie_fail = false;
 };
 
 class Env {

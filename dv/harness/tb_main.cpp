@@ -34,8 +34,21 @@ void usage() {
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
+      "  --expect-gray --expect-unique ties|ratio[,...]\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
       "  /ar /r /b /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
+}
+
+std::vector<std::string> split_commas(const std::string& text) {
+  std::vector<std::string> parts;
+  std::stringstream in(text);
+  std::string part;
+  while (std::getline(in, part, ',')) {
+    if (!part.empty()) {
+      parts.push_back(part);
+    }
+  }
+  return parts;
 }
 
 bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
@@ -110,6 +123,21 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
         std::printf("--expect-invalid-row needs a row number\n");
         return false;
       }
+    } else if (a == "--expect-gray") {
+      o.expect_gray = true;
+    } else if (a == "--expect-unique") {
+      std::vector<std::string> kinds = split_commas(value());
+      for (const std::string& kind : kinds) {
+        if (kind != "ties" && kind != "ratio") {
+          std::printf("--expect-unique takes ties or ratio, not %s\n", kind.c_str());
+          return false;
+        }
+      }
+      if (kinds.empty()) {
+        std::printf("--expect-unique needs ties or ratio\n");
+        return false;
+      }
+      o.expect_unique.insert(o.expect_unique.end(), kinds.begin(), kinds.end());
     } else if (a == "--aborts") {
       o.aborts = value();
     } else if (a == "--timeout") {
@@ -143,18 +171,6 @@ struct Running {
   pid_t pid;
   std::chrono::steady_clock::time_point started;
 };
-
-std::vector<std::string> split_commas(const std::string& text) {
-  std::vector<std::string> parts;
-  std::stringstream in(text);
-  std::string part;
-  while (std::getline(in, part, ',')) {
-    if (!part.empty()) {
-      parts.push_back(part);
-    }
-  }
-  return parts;
-}
 
 const std::set<std::string> kFeatureNames = {"regs",   "path", "mesh", "census", "refine",
                                               "conf",   "lr",   "median", "errors", "reset"};

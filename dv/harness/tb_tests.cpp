@@ -29,6 +29,16 @@ constexpr uint64_t kHoldWaitLimit = 4000;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
+// One output pixel as the block wrote it to memory
+uint16_t written_disparity(const tmk::Memory& memory, const tmk::Config& c, uint32_t x, uint32_t y) {
+  uint32_t address = c.out_disp_base + y * c.out_disp_stride + 2 * x;
+  return static_cast<uint16_t>(memory.read_byte(address) | (memory.read_byte(address + 1) << 8));
+}
+
+uint8_t written_confidence(const tmk::Memory& memory, const tmk::Config& c, uint32_t x, uint32_t y) {
+  return memory.read_byte(c.out_conf_base + y * c.out_conf_stride + x);
+}
+
 struct NamedRegister {
   const char* name;
   uint32_t offset;
@@ -278,6 +288,8 @@ class Test {
   std::vector<std::pair<int, int>> left_edge_probes(const tmk::Config& config) const;
   FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
   void check_invalid_row(const Plan& plan);
+  void check_gray(const Plan& plan);
+  void check_uniqueness(const Plan& plan, const tmk::FrameResult& model);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
   void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
              const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence);
@@ -315,6 +327,8 @@ class Test {
   tmk::Random random_;
   uint32_t seq_ = 0;
   int invalid_rows_checked_ = 0;
+  int gray_frames_checked_ = 0;
+  int uniqueness_frames_checked_ = 0;
   // Aborts of the held-abort scenario that met ARVALID waiting, or reads or
   // writes outstanding at the memory
   int aborts_on_held_ar_ = 0;
@@ -666,6 +680,148 @@ void Test::check_invalid_row(const Plan& plan) {
   }
 }
 
+// The specification's outcome of a uniform gray frame, read from memory and
+// independent of the model. Every H of a pixel is 0, so d1 = 0 and the
+// confidence is 0. With the uniqueness test on, C2 exists and ties C1 at 0 at
+// every pixel with x >= 2, so those pixels are invalid.
+void Test::check_gray(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  const tmk::StereoFrame& f = plan.frame;
+  auto uniform = [](const tmk::Image8& image, size_t first, size_t step) {
+    for (size_t i = first; i < image.pixels.size(); i += step) {
+      if (image.pixels[i] != image.pixels[first]) {
+        return false;
+      }
+    }
+    return image.pixels.size() > first;
+  };
+  bool flat = uniform(f.left_y, 0, 1) && uniform(f.right_y, 0, 1) && uniform(f.left_uv, 0, 2) && uniform(f.left_uv, 1, 2);
+  const char* identity = tmk::mesh_kind_name(tmk::MeshKind::kIdentity);
+  if (!flat || plan.mesh_names[0] != identity || plan.mesh_names[1] != identity) {
+    env_.failures.fail(env_.cycle(), format("--expect-gray needs uniform source planes and identity meshes, %s has %s",
+                                            describe(plan).c_str(), flat ? "another mesh" : "a plane that is not uniform"));
+    return;
+  }
+  bool with_confidence = o_.compare == "all";
+  uint32_t invalid = 0;
+  uint32_t valid = 0;
+  uint32_t wrong = 0;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < c.width; ++x) {
+      bool fails = c.uniqueness != 0 && x >= 2;
+      uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == expected && (!with_confidence || confidence == 0)) {
+        ++(fails ? invalid : valid);
+        continue;
+      }
+      if (wrong < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame at uniqueness %u gives "
+                                                "0x%04x with confidence 0, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), c.uniqueness, expected, disparity,
+                                                confidence));
+      }
+      ++wrong;
+    }
+  }
+  ++gray_frames_checked_;
+  std::printf("RESULT gray frame at uniqueness %u: %u pixels invalid and %u valid at disparity 0 as specified, %u differ%s\n",
+              c.uniqueness, invalid, valid, wrong, with_confidence ? ", confidence 0 required" : "");
+  if (wrong) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
+  }
+}
+
+// The uniqueness test recomputed from the model's C1 and C2. A failing pixel
+// is invalid in memory whatever the rest of the configuration does. The frame
+// must also contain what --expect-unique names, or the rule was not exercised.
+void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
+  const tmk::Config& c = plan.config;
+  if (c.uniqueness == 0) {
+    env_.failures.fail(env_.cycle(), "--expect-unique needs UNIQUENESS above 0");
+    return;
+  }
+  uint64_t ratio = c.uniqueness;
+  bool with_confidence = o_.compare == "all";
+  uint32_t ties = 0;
+  uint32_t zero_ties = 0;
+  uint32_t other_fails = 0;
+  uint32_t passes = 0;
+  uint32_t boundary = 0;
+  uint32_t off_rule = 0;
+  uint32_t kept = 0;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < c.width; ++x) {
+      size_t i = model.index(static_cast<int>(x), static_cast<int>(y));
+      uint64_t c1 = model.best_cost[i];
+      uint64_t c2 = model.second_cost[i];
+      bool exists = model.second_exists[i] != 0;
+      bool fails = exists && 256 * c1 >= (256 - ratio) * c2;
+      if (fails != (model.unique_fail[i] != 0)) {
+        if (off_rule < 8) {
+          env_.failures.fail(env_.cycle(), format("MODEL pixel (%u, %u) of %s: C1 %llu, C2 %llu (exists %d) at ratio %llu "
+                                                  "fail the test by the specification %d, by the model %u",
+                                                  x, y, describe(plan).c_str(), static_cast<unsigned long long>(c1),
+                                                  static_cast<unsigned long long>(c2), exists,
+                                                  static_cast<unsigned long long>(ratio), fails, model.unique_fail[i]));
+        }
+        ++off_rule;
+      }
+      if (!exists) {
+        continue;
+      }
+      boundary += 256 * c1 == (256 - ratio) * c2;
+      if (!fails) {
+        ++passes;
+        continue;
+      }
+      if (c1 == c2) {
+        ++ties;
+        zero_ties += c1 == 0;
+      } else {
+        ++other_fails;
+      }
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == tmk::kInvalidDisparity && (!with_confidence || confidence == 0)) {
+        continue;
+      }
+      if (kept < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s fails the uniqueness test (C1 %llu, C2 %llu, "
+                                                "ratio %llu) and must be invalid with confidence 0, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), static_cast<unsigned long long>(c1),
+                                                static_cast<unsigned long long>(c2),
+                                                static_cast<unsigned long long>(ratio), disparity, confidence));
+      }
+      ++kept;
+    }
+  }
+  ++uniqueness_frames_checked_;
+  std::printf("RESULT uniqueness at ratio %llu: %u ties failed (%u at cost 0), %u pixels with C1 < C2 failed, %u passed, "
+              "%u on the boundary 256 C1 = (256 - r) C2; %u failing pixels not invalid in memory, %u model outcomes off "
+              "the rule\n",
+              static_cast<unsigned long long>(ratio), ties, zero_ties, other_fails, passes, boundary, kept, off_rule);
+  if (kept) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels fail the uniqueness test but are not invalid", kept));
+  }
+  if (off_rule) {
+    env_.failures.fail(env_.cycle(), format("MODEL %u uniqueness outcomes of the model differ from the specification's rule",
+                                            off_rule));
+  }
+  for (const std::string& kind : o_.expect_unique) {
+    if (kind == "ties") {
+      expect(ties > 0 && zero_ties > 0,
+             format("--expect-unique ties: %u failing ties, %u of them at cost 0, and both must be above 0", ties,
+                    zero_ties));
+    } else if (kind == "ratio") {
+      expect(other_fails > 0 && passes > 0,
+             format("--expect-unique ratio: %u pixels with C1 < C2 failed and %u passed, and both must be above 0",
+                    other_fails, passes));
+    }
+  }
+}
+
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
   uint64_t failures_before = env_.failures.count();
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
@@ -716,6 +872,12 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (o_.expect_invalid_row >= 0) {
     check_invalid_row(plan);
   }
+  if (o_.expect_gray) {
+    check_gray(plan);
+  }
+  if (!o_.expect_unique.empty()) {
+    check_uniqueness(plan, model);
+  }
   if (o_.refine_check && (plan.config.median_enable || !plan.config.refine_enable || o_.compare == "none")) {
     env_.failures.fail(env_.cycle(), "the refinement check needs REFINE on, MEDIAN off and the output compared");
   } else if (o_.refine_check) {
@@ -735,9 +897,10 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (env_.failures.count() == failures_before && o_.compare != "none") {
     FrameFacts facts = frame_facts(plan.config, model);
     std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
-                "uniform %d, outside %d under policy %s\n",
+                "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d\n",
                 facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
-                facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate");
+                facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate",
+                facts.unique_tie_fail);
     env_.cover_frame(facts);
   }
 }
@@ -767,6 +930,8 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
     facts.refine_at_zero |= c.refine_enable && model.winner[i] == 0;
     facts.refine_at_top |= c.refine_enable && model.winner[i] == top;
     facts.outside |= model.left_outside[i] || model.right_outside[i];
+    facts.unique_tie_fail |= c.uniqueness != 0 && model.second_exists[i] && model.unique_fail[i] &&
+                             model.best_cost[i] == model.second_cost[i];
   }
 
   // Uniform when every rectified sample equals the first
@@ -1749,6 +1914,12 @@ void Test::report_cover() {
   }
   if (o_.expect_invalid_row >= 0) {
     expect(invalid_rows_checked_ > 0, "--expect-invalid-row given, but no frame reached the check");
+  }
+  if (o_.expect_gray) {
+    expect(gray_frames_checked_ > 0, "--expect-gray given, but no frame reached the check");
+  }
+  if (!o_.expect_unique.empty()) {
+    expect(uniqueness_frames_checked_ > 0, "--expect-unique given, but no frame reached the check");
   }
   if (o_.aw_after_w) {
     expect(c.w_before_aw > 0, "cover: no W beat was accepted ahead of its AW while AWREADY waited for WVALID");

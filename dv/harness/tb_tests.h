@@ -37,6 +37,10 @@ struct Options {
   bool refine_check = false;
   bool aw_after_w = false;
   int expect_invalid_row = -1;
+  // The specification's outcome of a uniform gray frame, read from memory
+  bool expect_gray = false;
+  // What each frame must show of the uniqueness test: ties, ratio
+  std::vector<std::string> expect_unique;
   // Rounds of the held-abort scenario, comma-separated
   std::string aborts;
   uint64_t timeout = 0;

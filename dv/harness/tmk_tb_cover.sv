@@ -108,6 +108,7 @@ module tmk_tb_cover
   logic gray_uniform;
   logic outside_seen;
   logic outside_invalid;
+  logic unique_tie;
   logic after_read_error;
   logic after_write_error;
   logic after_reset;
@@ -126,6 +127,7 @@ module tmk_tb_cover
     outside: coverpoint outside_seen {bins seen = {1};}
     outside_policy: coverpoint outside_invalid {bins replicate = {0}; bins invalid = {1};}
     outside_by_policy: cross outside, outside_policy;
+    uniqueness_tie: coverpoint unique_tie {bins failed = {1};}
     read_error_recovery: coverpoint after_read_error {bins seen = {1};}
     write_error_recovery: coverpoint after_write_error {bins seen = {1};}
     reset_recovery: coverpoint after_reset {bins seen = {1};}
@@ -138,7 +140,7 @@ module tmk_tb_cover
   function automatic void tmk_cover_frame(input int frame_levels, input int lr, input int median,
                                           input int refine_low, input int refine_high,
                                           input int left_edge, input int gray, input int outside,
-                                          input int outside_policy);
+                                          input int outside_policy, input int tie_fail);
     levels            = frame_levels;
     lr_on             = lr != 0;
     median_on         = median != 0;
@@ -148,6 +150,7 @@ module tmk_tb_cover
     gray_uniform      = gray != 0;
     outside_seen      = outside != 0;
     outside_invalid   = outside_policy != 0;
+    unique_tie        = tie_fail != 0;
     after_read_error  = read_errors != read_errors_before;
     after_write_error = write_errors != write_errors_before;
     after_reset       = mid_frame_resets != mid_frame_resets_before;
