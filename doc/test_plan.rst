@@ -224,12 +224,16 @@ Two options check the uniqueness test beyond the model comparison, so that a
 test of the rule cannot pass on a frame where the rule never acts.
 
 ``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
-requires what the specification states for it, independently of the model.
-With ``UNIQUENESS`` above 0 every pixel with ``x >= 2`` is invalid and the
-pixels of columns 0 and 1 are valid at disparity 0. With ``UNIQUENESS`` at 0
-every pixel is valid at disparity 0. Under ``--compare all`` every confidence
-must be 0 as well. The check fails when a rendered source plane is not uniform
-or a mesh is not the identity.
+requires the outcome that the specification's algorithm gives for it, worked
+out in the harness without the model. Every census code is 0, so the only
+nonzero costs are the ``N`` of matches left of column 0. ``H(0)`` is 0, so
+``d1 = 0``, and ``C2`` is ``H(2)``, which is 0 only from ``x = 17`` on, because
+the window of a pixel with a smaller ``x`` holds column 0 or 1. With
+``UNIQUENESS`` above 0 the pixels with ``x >= 17`` tie at 0 and are invalid,
+and every other pixel is valid at disparity 0. With ``UNIQUENESS`` at 0 every
+pixel is valid at disparity 0. Under ``--compare all`` the confidence must be
+255 for ``x`` from 2 to 16 and 0 elsewhere. The check fails when a rendered
+source plane is not uniform or a mesh is not the identity.
 
 ``--expect-unique`` recomputes the test at every pixel from the model's ``C1``
 and ``C2`` and the ratio, requires the model's outcome to agree, and requires
@@ -281,7 +285,7 @@ uniqueness test stays off in it.
      - The smallest frame and range
    * - ``path_gray_uniform``
      - path
-     - Uniform gray frame, where every cost ties and the lowest disparity wins, with the uniqueness test off. Every pixel must be valid at disparity 0 (``--expect-gray``)
+     - Uniform gray frame, where costs tie and the lowest disparity wins, with the uniqueness test off. Every pixel must be valid at disparity 0 (``--expect-gray``)
    * - ``path_left_edge_d128``
      - path
      - 64 columns at 128 levels, so most candidates reach left of column 0
@@ -350,7 +354,7 @@ uniqueness test stays off in it.
      - Uniqueness ratio 40 and confidence gain 3, compared on every pixel. Pixels with ``C1 < C2`` must both fail and pass the test (``--expect-unique ratio``)
    * - ``conf_gray_ties``
      - path, conf
-     - Uniform gray frame at ratio 10, where every cost ties at 0. Every pixel with ``x >= 2`` must be invalid with confidence 0 and columns 0 and 1 valid at disparity 0 (``--expect-gray``), and the ties must fail (``--expect-unique ties``)
+     - Uniform gray frame at ratio 10. Every pixel with ``x >= 17``, where ``C2`` ties ``C1`` at 0, must be invalid with confidence 0 and every other pixel valid at disparity 0 (``--expect-gray``), and the ties must fail (``--expect-unique ties``)
    * - ``conf_flat_ties``
      - path, refine, conf
      - Flat patches wider than the window in a textured scene, 192 by 96 at 48 levels, ratio 4, refinement on. Ties between ``C1`` and ``C2``, some at cost 0, must fail the test and leave their pixels invalid (``--expect-unique ties``)

@@ -680,10 +680,14 @@ void Test::check_invalid_row(const Plan& plan) {
   }
 }
 
-// The specification's outcome of a uniform gray frame, read from memory and
-// independent of the model. Every H of a pixel is 0, so d1 = 0 and the
-// confidence is 0. With the uniqueness test on, C2 exists and ties C1 at 0 at
-// every pixel with x >= 2, so those pixels are invalid.
+// The outcome of a uniform gray frame, worked out from the specification's
+// algorithm and read from memory, independent of the model. Every census code
+// is 0 and every weight is w0 = weight(0), so the only nonzero costs are the
+// N of columns c < d whose match lies left of column 0. H(0) = 0 gives d1 = 0,
+// and C2 = H(2) = N w0^2 rows(y) |{c in the window of x : c < 2}|, which is 0
+// only from x = 17 on (or when w0 is 0). With the uniqueness test on, those
+// pixels tie at 0 and are invalid. Pixels with x from 2 to 16 pass with
+// confidence 255, the others have confidence 0.
 void Test::check_gray(const Plan& plan) {
   const tmk::Config& c = plan.config;
   const tmk::StereoFrame& f = plan.frame;
@@ -703,31 +707,36 @@ void Test::check_gray(const Plan& plan) {
     return;
   }
   bool with_confidence = o_.compare == "all";
+  bool zero_weight = c.weight_table[0] == 0;
   uint32_t invalid = 0;
   uint32_t valid = 0;
   uint32_t wrong = 0;
   for (uint32_t y = 0; y < c.height; ++y) {
     for (uint32_t x = 0; x < c.width; ++x) {
-      bool fails = c.uniqueness != 0 && x >= 2;
+      bool second = x >= 2;
+      bool second_zero = zero_weight || x >= 2 + tmk::kWindowRadius;
+      bool fails = c.uniqueness != 0 && second && second_zero;
       uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
+      uint8_t expected_confidence = !fails && second && !second_zero ? 255 : 0;
       uint16_t disparity = written_disparity(env_.memory, c, x, y);
       uint8_t confidence = written_confidence(env_.memory, c, x, y);
-      if (disparity == expected && (!with_confidence || confidence == 0)) {
+      if (disparity == expected && (!with_confidence || confidence == expected_confidence)) {
         ++(fails ? invalid : valid);
         continue;
       }
       if (wrong < 8) {
         env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame at uniqueness %u gives "
-                                                "0x%04x with confidence 0, got 0x%04x and %u",
-                                                x, y, describe(plan).c_str(), c.uniqueness, expected, disparity,
-                                                confidence));
+                                                "0x%04x with confidence %u, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), c.uniqueness, expected,
+                                                expected_confidence, disparity, confidence));
       }
       ++wrong;
     }
   }
   ++gray_frames_checked_;
-  std::printf("RESULT gray frame at uniqueness %u: %u pixels invalid and %u valid at disparity 0 as specified, %u differ%s\n",
-              c.uniqueness, invalid, valid, wrong, with_confidence ? ", confidence 0 required" : "");
+  std::printf("RESULT gray frame at uniqueness %u: %u pixels invalid and %u valid at disparity 0 as the algorithm gives, "
+              "%u differ%s\n",
+              c.uniqueness, invalid, valid, wrong, with_confidence ? ", confidences compared too" : "");
   if (wrong) {
     env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
   }
