@@ -225,8 +225,8 @@ test of the rule cannot pass on a frame where the rule never acts.
 
 ``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
 requires the outcome that the specification's algorithm gives for it, worked
-out in the harness without the model. Every census code is 0, so the only
-nonzero costs are the ``N`` of matches left of column 0. ``H(0)`` is 0, so
+out in the harness without the model. Every census code is 0, so a cost is
+0 unless its match lies left of column 0, where it is ``N``. ``H(0)`` is 0, so
 ``d1 = 0``, and ``C2`` is ``H(2)``, which is 0 only from ``x = 17`` on, because
 the window of a pixel with a smaller ``x`` holds column 0 or 1. With
 ``UNIQUENESS`` above 0 the pixels with ``x >= 17`` tie at 0 and are invalid,
