@@ -65,6 +65,8 @@ One test can be run by hand, for example::
      - ``all`` (disparity, validity and confidence), ``disp`` (disparity and validity) or ``none``
    * - ``--limit``, ``--accuracy``, ``--refine-check``
      - Throughput limit in cycles per pixel, the accuracy target, the refinement target
+   * - ``--expect-invalid-row``, ``--expect-gray``, ``--expect-unique``
+     - Checks of the output against the specification beside the model comparison (see `Uniqueness checks`_ for the last two)
    * - ``--aborts``
      - The rounds of the ``held-abort`` scenario (see `Aborts with held reads`_)
    * - ``--seed``, ``--timeout``
@@ -509,6 +511,34 @@ Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
 
+Uniqueness checks
+=================
+
+Two options check the uniqueness test beyond the model comparison, so that a
+test of the rule cannot pass on a frame where the rule never acts.
+
+``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
+requires the outcome that the specification's algorithm gives for it, worked
+out in the harness without the model. Every census code is 0, so a cost is
+0 unless its match lies left of column 0, where it is ``N``. ``H(0)`` is 0, so
+``d1 = 0``, and ``C2`` is ``H(2)``, which is 0 only from ``x = 17`` on, because
+the window of a pixel with a smaller ``x`` holds column 0 or 1. With
+``UNIQUENESS`` above 0 the pixels with ``x >= 17`` tie at 0 and are invalid,
+and every other pixel is valid at disparity 0. With ``UNIQUENESS`` at 0 every
+pixel is valid at disparity 0. Under ``--compare all`` the confidence must be
+255 for ``x`` from 2 to 16 and 0 elsewhere. The check fails when a rendered
+source plane is not uniform or a mesh is not the identity.
+
+``--expect-unique`` recomputes the test at every pixel from the model's ``C1``
+and ``C2`` and the ratio, requires the model's outcome to agree, and requires
+every failing pixel to be 0xFFFF in memory (with confidence 0 under
+``--compare all``). The value names what the frame must contain. With ``ties``
+it must hold a failing tie (``C1 = C2``) and a failing tie at cost 0. With
+``ratio`` it must hold a failing pixel with ``C1 < C2`` and a pixel with a
+second cost that passes. The check fails when ``UNIQUENESS`` is 0. Each checked
+frame prints its counts of ties, ties at 0, other failing pixels, passing
+pixels and pixels on the boundary ``256 C1 = (256 - r) C2``.
+
 Tests
 =====
 
@@ -519,7 +549,9 @@ rectification), ``census`` (programmable census and weights), ``refine``,
 ``conf`` (uniqueness and confidence), ``lr``, ``median``, ``errors`` (error
 abort and recovery, software abort) and ``reset`` (reset in mid-frame). Tests on
 the first-release path set ``POST_CTRL`` and ``LR_CTRL`` to 0 and compare
-disparity and validity only.
+disparity and validity only. Every test whose features leave out ``conf`` sets
+``UNIQUENESS`` to 0 instead of relying on its reset value, so that the
+uniqueness test stays off in it.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +579,7 @@ disparity and validity only.
      - The smallest frame and range
    * - ``path_gray_uniform``
      - path
-     - Uniform gray frame, where every cost ties and the lowest disparity wins
+     - Uniform gray frame, where costs tie and the lowest disparity wins, with the uniqueness test off. Every pixel must be valid at disparity 0 (``--expect-gray``)
    * - ``path_left_edge_d128``
      - path
      - 64 columns at 128 levels, so most candidates reach left of column 0
@@ -613,10 +645,13 @@ disparity and validity only.
      - Repeated texture at 16 levels over 96 columns, so winners sit at 0 and at ``D - 1`` itself, where the output stays integer
    * - ``conf_gain_uniqueness``
      - path, conf
-     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel
+     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel. Pixels with ``C1 < C2`` must both fail and pass the test (``--expect-unique ratio``)
    * - ``conf_gray_ties``
      - path, conf
-     - Uniqueness and confidence when every cost ties
+     - Uniform gray frame at ratio 10. Every pixel with ``x >= 17``, where ``C2`` ties ``C1`` at 0, must be invalid with confidence 0 and every other pixel valid at disparity 0 (``--expect-gray``), and the ties must fail (``--expect-unique ties``)
+   * - ``conf_flat_ties``
+     - path, refine, conf
+     - Flat patches wider than the window in a textured scene, 192 by 96 at 48 levels, ratio 4, refinement on. Ties between ``C1`` and ``C2``, some at cost 0, must fail the test and leave their pixels invalid (``--expect-unique ties``)
    * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
      - path, lr
      - Left-right check at threshold 1, and at threshold 0 with 128 levels
@@ -853,6 +888,10 @@ build.
        value, so every cost ties
      - model
      - ``path_gray_uniform``, ``conf_gray_ties``
+   * - ``uniqueness_tie.failed``
+     - The uniqueness test is on and some pixel fails it with ``C1 = C2``
+     - model
+     - ``conf_gray_ties``, ``conf_flat_ties``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model
