@@ -249,9 +249,8 @@ of the specification let through, and the rule was changed.
      - The test is off at ``r = 0``. For ``r`` from 1 to 255 it fails when
        ``256 C1 >= (256 - r) C2``, so a tie fails whenever the test is on,
        a tie at 0 included.
-     - ``conf_gray_ties``, a top-level test on flat patches wider than the
-       window, ``unit-sel``, and a mutant on the comparison in
-       ``tmk_sel_finish``.
+     - ``conf_gray_ties``, ``conf_flat_ties``, ``unit-sel``, and mutant m067
+       on the comparison in ``tmk_sel_finish``.
 
 Power, size and repeated logic
 ==============================
