@@ -135,11 +135,11 @@ module tmk_vagg
   for (genvar b = 0; b < Lanes; b++) begin : gen_lane
     tmk_vagg_lane #(
         .Cfg   (Cfg),
-        .Lane  (b),
         .Stages(Stages)
     ) u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .lane_i        (LaneWidth'(b)),
         .flush_i       (flush),
         .write_i       (column_write && pkt_i.xc[LaneWidth-1:0] == LaneWidth'(b)),
         .row_start_i   (row_start),

@@ -7,8 +7,7 @@
 module tmk_vagg_lane
   import tmk_pkg::*;
 #(
-    parameter tmk_cfg_t    Cfg  = TmkDefaultCfg,
-    parameter int unsigned Lane = 0,
+    parameter tmk_cfg_t    Cfg    = TmkDefaultCfg,
     parameter int unsigned Stages = 4
 ) (
     input  logic                    clk_i,
@@ -16,6 +15,7 @@ module tmk_vagg_lane
     // The assertions read the reset in disable iff, which is not a synchronous use
     input  logic                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic   [ LaneWidth-1:0] lane_i,
     input  logic                    flush_i,
     input  logic                    write_i,
     input  logic                    row_start_i,
@@ -81,7 +81,7 @@ module tmk_vagg_lane
   logic left_of_frame;
   logic use_window;
 
-  assign lane_offset = xc_i[LaneWidth-1:0] - LaneWidth'(Lane);
+  assign lane_offset = xc_i[LaneWidth-1:0] - lane_i;
   assign disparity = {group_i, lane_offset};
   assign right_column = xc_i[SlotIndexWidth-1:0] - disparity;
   assign read_slot = right_column[SlotIndexWidth-1:LaneWidth];
@@ -165,7 +165,7 @@ module tmk_vagg_lane
   // Inside the row every column from 0 to xc has entered the window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_i && !flush_i && !left_of_frame |-> present_q[read_slot])
-  else $error("tmk_vagg_lane %0d: column %0d not in the window", Lane, right_column);
+  else $error("tmk_vagg_lane %0d: column %0d not in the window", lane_i, right_column);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_i |-> census_count_i <= CostWidth'(CensusPointCount));
@@ -187,7 +187,7 @@ module tmk_vagg_lane
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stage_valid_i[3] |-> sum_q <= VSumWidth'(VSumBound))
-  else $error("tmk_vagg_lane %0d: V = %0d beyond its bound", Lane, sum_q);
+  else $error("tmk_vagg_lane %0d: V = %0d beyond its bound", lane_i, sum_q);
 `endif
 
 endmodule
