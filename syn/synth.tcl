@@ -43,8 +43,10 @@ foreach lib [concat $cell_libs [list $seq_lib]] {
   yosys read_liberty -lib $lib
 }
 
+# Instance caching gives identical instances one module, so the sixteen lanes
+# of each pass are mapped once and instantiated sixteen times
 yosys read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --empty-blackboxes \
-  --keep-hierarchy -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top $top
+  --keep-hierarchy --disable-instance-caching=false -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top $top
 yosys hierarchy -check -top $top
 
 # Modules of a split run: the top, then the units, then the lanes

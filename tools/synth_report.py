@@ -46,7 +46,8 @@ def read_hierarchy(path):
 
 
 def read_part(path):
-    """Own cell count and area of the one module that a part run mapped."""
+    """Own cell count and area of the one module that a part run mapped, and the
+    instance count of each part below it."""
     text = read_text(path).split("Printing statistics.", 1)[-1]
     sections = re.findall(r"^=== (\S+) ===$(.*?)^\s+Chip area for module '\\(\S+)': ([0-9.]+)$",
                           text, re.MULTILINE | re.DOTALL)
@@ -55,6 +56,7 @@ def read_part(path):
     module, body, _, size = sections[0]
     cells = None
     below = 0
+    children = {}
     for line in body.splitlines():
         count = re.match(r"^\s+(\d+)\s+\S+ cells$", line)
         blackbox = re.match(r"^\s+(\d+)\s+-\s+(\S+)$", line)
@@ -62,9 +64,11 @@ def read_part(path):
             cells = int(count.group(1))
         elif blackbox and cells is not None:
             below += int(blackbox.group(1))
+            child = blackbox.group(2).lstrip("\\")
+            children[child] = children.get(child, 0) + int(blackbox.group(1))
     if cells is None:
         fail(f"{path}: cell count missing")
-    return module, cells - below, float(size)
+    return module, cells - below, float(size), children
 
 
 def instance_of(module, top):
@@ -100,17 +104,29 @@ def read_area(top, directory):
         names = [line.strip() for line in handle if line.strip()]
     if len(parts) != len(names):
         fail(f"{directory}: {len(parts)} part reports for {len(names)} parts")
-    instances = {}
     own = {}
+    children = {}
     for path in parts:
-        module, cells, size = read_part(path)
+        module, cells, size, below = read_part(path)
         own[module] = (cells, size)
-        name = instance_of(module, top)
-        total = instances.get(name, (0, 0.0))
-        instances[name] = (total[0] + cells, total[1] + size)
+        children[module] = below
     missing = set(names) - set(own)
     if missing:
         fail(f"{directory}: no area report for {sorted(missing)[0]}")
+
+    # Identical instances share one part, which counts once per instance. The
+    # parts are listed above the parts they instantiate.
+    count = {top: 1}
+    for name in names:
+        for child, number in children[name].items():
+            count[child] = count.get(child, 0) + count.get(name, 0) * number
+    instances = {}
+    for module, (cells, size) in own.items():
+        if not count.get(module):
+            fail(f"{directory}: part {module} is not instantiated")
+        name = instance_of(module, top)
+        total = instances.get(name, (0, 0.0))
+        instances[name] = (total[0] + cells * count[module], total[1] + size * count[module])
     return instances, own
 
 
@@ -247,7 +263,7 @@ def main():
     if len(sys.argv) != 3:
         fail("usage: synth_report.py TOP SYNTH_DIR")
     top, directory = sys.argv[1:]
-    instances, _ = read_area(top, directory)
+    instances, own = read_area(top, directory)
     summary, crossing, paths = read_timing(os.path.join(directory, "timing.rpt"))
     pairs, chains = read_ports(os.path.join(directory, "ports.rpt"))
     # A module missing from the netlist would be timed as an empty black box
@@ -271,6 +287,9 @@ def main():
     total_cells = sum(figures[0] for figures in instances.values())
     total_area = sum(figures[1] for figures in instances.values())
     print(f"{'total':34} {total_cells:9d} {total_area:11.1f} {'':9} {failing_endpoints:8d}")
+    if own is not None:
+        print(f"{'distinct (each part once)':34} {sum(cells for cells, _ in own.values()):9d}"
+              f" {sum(size for _, size in own.values()):11.1f}")
 
     print("\nWorst paths (start unit -> end unit)")
     for name in sorted(paths):
