@@ -96,6 +96,8 @@ module tmk_regs
 
   // Reset values and writable bits
   localparam int unsigned MeshStrideReset = ((8 * (Cfg.MaxWidth / 16 + 1) + 63) / 64) * 64;
+  localparam logic [7:0] UniquenessRatioReset = 8'd1;
+  localparam logic [MarginFloorWidth-1:0] MarginFloorReset = '0;
 
   // Default census pattern, DY in [11:8] and DX in [3:0], two's complement
   function automatic word_t census_point_reset(int unsigned point);
@@ -124,7 +126,7 @@ module tmk_regs
       15: return word_t'(2 * Cfg.MaxWidth);
       RegCensusCount: return 32'd6;
       RegWeightShift: return 32'd1;
-      RegUniqueness: return 32'd1;
+      RegUniqueness: return word_t'({MarginFloorReset, UniquenessRatioReset});
       RegWeightTable: return 32'h5556_6667;
       RegWeightTable + 1: return 32'h3444_4455;
       RegWeightTable + 2: return 32'h2222_3333;
@@ -141,7 +143,8 @@ module tmk_regs
     end
     case (index)
       RegFrameWidth, RegFrameHeight: return 32'h0000_07FF;
-      RegNdisp, RegUniqueness: return 32'h0000_00FF;
+      RegNdisp: return 32'h0000_00FF;
+      RegUniqueness: return 32'h0000_FFFF;
       RegOutside: return 32'h0000_0001;
       RegCensusCount: return 32'h0000_001F;
       RegWeightShift, RegConfCtrl: return 32'h0000_0007;
@@ -192,6 +195,7 @@ module tmk_regs
       result.weight_table[entry] = config_words[RegWeightTable+entry/8][4*(entry%8)+:3];
     end
     result.uniqueness    = config_words[RegUniqueness][7:0];
+    result.margin_floor  = config_words[RegUniqueness][8+:MarginFloorWidth];
     result.lr_enable     = config_words[RegLrCtrl][0];
     result.lr_threshold  = config_words[RegLrCtrl][8+:DispWidth];
     result.median_enable = config_words[RegPostCtrl][0];

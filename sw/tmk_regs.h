@@ -77,7 +77,11 @@
 #define TMK_WEIGHT_CODE_MASK      0x7u
 #define TMK_WEIGHT_ENTRY_REG(k)   ((k) / 8u)
 #define TMK_WEIGHT_ENTRY_SHIFT(k) (4u * ((k) % 8u))
-#define TMK_UNIQUENESS_MASK       0xFFu
+#define TMK_UNIQUENESS_MASK       0xFFFFu
+#define TMK_UNIQUENESS_RATIO_SHIFT  0u
+#define TMK_UNIQUENESS_RATIO_MASK   0xFFu
+#define TMK_UNIQUENESS_FLOOR_SHIFT  8u
+#define TMK_UNIQUENESS_FLOOR_MASK   (0xFFu << 8)
 #define TMK_LR_CTRL_ENABLE        (1u << 0)
 #define TMK_LR_CTRL_THRESHOLD_SHIFT 8u
 #define TMK_LR_CTRL_THRESHOLD_MASK  (0x7Fu << 8)

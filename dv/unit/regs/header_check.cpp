@@ -12,5 +12,7 @@ static_assert(TMK_ID_VALUE >> TMK_ID_BLOCK_SHIFT == 0x544D4Bu, "ID block");
 static_assert((TMK_ID_VALUE & TMK_ID_MAJOR_MASK) >> TMK_ID_MAJOR_SHIFT == 1u, "ID major version");
 static_assert((TMK_ID_VALUE & TMK_ID_MINOR_MASK) == 0u, "ID minor version");
 static_assert(TMK_WEIGHT_ENTRY_REG(29) == 3u && TMK_WEIGHT_ENTRY_SHIFT(29) == 20u, "weight entry 29");
+static_assert((TMK_UNIQUENESS_RATIO_MASK | TMK_UNIQUENESS_FLOOR_MASK) == TMK_UNIQUENESS_MASK,
+              "uniqueness fields");
 
 int main() { return 0; }
