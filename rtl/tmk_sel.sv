@@ -43,12 +43,13 @@ module tmk_sel
   typedef logic [KeyWidth-1:0] key_t;
 
   typedef struct packed {
-    logic [GroupWidth-1:0] group;
-    logic                  group_last;
-    coord_t                x;
-    coord_t                y;
-    logic                  inv_left;
-    logic                  frame_last;
+    logic [GroupWidth-1:0]       group;
+    logic                        group_last;
+    coord_t                      x;
+    coord_t                      y;
+    logic                        inv_left;
+    logic [TotalWeightWidth-1:0] total_weight;
+    logic                        frame_last;
   } pixel_t;
 
   logic flush;
@@ -110,6 +111,7 @@ module tmk_sel
           x: head_q.x,
           y: head_q.y,
           inv_left: head_q.inv_left,
+          total_weight: head_q.total_weight,
           frame_last: head_q.frame_last
       };
 
@@ -149,6 +151,7 @@ module tmk_sel
   coord_t best_x_q;
   coord_t best_y_q;
   logic best_inv_left_q;
+  logic [TotalWeightWidth-1:0] best_total_weight_q;
   logic best_frame_last_q;
   logic best_done_q;
 
@@ -178,13 +181,14 @@ module tmk_sel
 
   always_ff @(posedge clk_i) begin
     if (tree_valid) begin
-      best_key_q        <= tree_first_group ? tree_key : merged_key;
-      best_idx_q        <= tree_first_group ? tree_idx : merged_idx;
-      previous_last_q   <= tree_last;
-      best_x_q          <= tree_pixel.x;
-      best_y_q          <= tree_pixel.y;
-      best_inv_left_q   <= tree_pixel.inv_left;
-      best_frame_last_q <= tree_pixel.frame_last;
+      best_key_q          <= tree_first_group ? tree_key : merged_key;
+      best_idx_q          <= tree_first_group ? tree_idx : merged_idx;
+      previous_last_q     <= tree_last;
+      best_x_q            <= tree_pixel.x;
+      best_y_q            <= tree_pixel.y;
+      best_inv_left_q     <= tree_pixel.inv_left;
+      best_total_weight_q <= tree_pixel.total_weight;
+      best_frame_last_q   <= tree_pixel.frame_last;
       if (tree_head_wins) begin
         best_minus_q <= tree_head_at_start ? previous_last_q : tree_minus;
         best_plus_q  <= tree_plus;
@@ -230,6 +234,7 @@ module tmk_sel
       .flush_i        (flush),
       .ndisp_i        (cfg_i.ndisp),
       .uniqueness_i   (cfg_i.uniqueness),
+      .margin_floor_i (cfg_i.margin_floor),
       .refine_enable_i(cfg_i.refine_enable),
       .conf_gain_i    (cfg_i.conf_gain),
       .valid_i        (best_done_q),
@@ -240,6 +245,7 @@ module tmk_sel
       .x_i            (best_x_q),
       .y_i            (best_y_q),
       .inv_left_i     (best_inv_left_q),
+      .total_weight_i (best_total_weight_q),
       .frame_last_i   (best_frame_last_q),
       .valid_o        (finish_valid),
       .res_o          (finish_res)

@@ -1,4 +1,4 @@
-// Winner finish: second cost, uniqueness, refinement and confidence
+// Winner finish: second cost, uniqueness, margin, refinement and confidence
 //
 // Both divisions are restoring dividers with one quotient bit per stage, and
 // the result leaves twelve cycles after its pixel's pairs. Refinement uses
@@ -9,24 +9,26 @@ module tmk_sel_finish
 #(
     parameter int unsigned KeyWidth = HSumWidth + 1
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       flush_i,
-    input  logic          [DispWidth:0]                ndisp_i,
-    input  logic          [        7:0]                uniqueness_i,
-    input  logic                                       refine_enable_i,
-    input  logic          [        2:0]                conf_gain_i,
-    input  logic                                       valid_i,
-    input  logic          [        3:0][ KeyWidth-1:0] key_i,
-    input  logic          [        3:0][DispWidth-1:0] idx_i,
-    input  hsum_t                                      minus_i,
-    input  hsum_t                                      plus_i,
-    input  coord_t                                     x_i,
-    input  coord_t                                     y_i,
-    input  logic                                       inv_left_i,
-    input  logic                                       frame_last_i,
-    output logic                                       valid_o,
-    output tmk_left_res_t                              res_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                flush_i,
+    input  logic          [         DispWidth:0]                ndisp_i,
+    input  logic          [                 7:0]                uniqueness_i,
+    input  logic          [MarginFloorWidth-1:0]                margin_floor_i,
+    input  logic                                                refine_enable_i,
+    input  logic          [                 2:0]                conf_gain_i,
+    input  logic                                                valid_i,
+    input  logic          [                 3:0][ KeyWidth-1:0] key_i,
+    input  logic          [                 3:0][DispWidth-1:0] idx_i,
+    input  hsum_t                                               minus_i,
+    input  hsum_t                                               plus_i,
+    input  coord_t                                              x_i,
+    input  coord_t                                              y_i,
+    input  logic                                                inv_left_i,
+    input  logic          [TotalWeightWidth-1:0]                total_weight_i,
+    input  logic                                                frame_last_i,
+    output logic                                                valid_o,
+    output tmk_left_res_t                                       res_o
 );
 
   localparam int unsigned Stages = 11;
@@ -36,39 +38,49 @@ module tmk_sel_finish
   localparam int unsigned ConfSteps = 8;
   localparam int unsigned DenWidth = HSumWidth + 1;
   localparam int unsigned ProductWidth = HSumWidth + 8;
+  localparam int unsigned FloorPartialWidth = TotalWeightWidth + 2;
+  localparam int unsigned FloorSumWidth = TotalWeightWidth + 4;
+  localparam int unsigned FloorProductWidth = TotalWeightWidth + MarginFloorWidth;
+  localparam int unsigned FloorProductBound = (2 ** MarginFloorWidth - 1) * TotalWeightBound;
 
   typedef logic [DispWidth-1:0] disp_t;
   typedef logic [DenWidth-1:0] den_t;
 
   typedef struct packed {
-    disp_t                     d1;
-    hsum_t                     c1;
-    hsum_t                     c2;
-    logic                      c2_exists;
-    logic                      refine;
-    coord_t                    x;
-    coord_t                    y;
-    logic                      inv_left;
-    logic                      frame_last;
+    disp_t                             d1;
+    hsum_t                             c1;
+    hsum_t                             c2;
+    logic                              c2_exists;
+    logic                              refine;
+    coord_t                            x;
+    coord_t                            y;
+    logic                              inv_left;
+    logic                              frame_last;
     // refinement
-    den_t                      minus_excess;
-    den_t                      plus_excess;
-    den_t                      den;
-    den_t                      refine_rem;
-    logic                      negative;
-    logic [RefineSteps:0]      refine_quot;
+    den_t                              minus_excess;
+    den_t                              plus_excess;
+    den_t                              den;
+    den_t                              refine_rem;
+    logic                              negative;
+    logic [RefineSteps:0]              refine_quot;
     // confidence
-    hsum_t                     margin;
-    logic                      c1_zero;
-    logic                      conf_valid;
-    hsum_t                     conf_rem;
-    logic [ConfSteps-1:0]      conf_quot;
+    hsum_t                             margin;
+    logic                              c1_zero;
+    logic                              conf_valid;
+    hsum_t                             conf_rem;
+    logic [ConfSteps-1:0]              conf_quot;
     // uniqueness
-    logic [3:0][HSumWidth+2:0] partial;
-    logic [1:0][HSumWidth+4:0] partial_sum;
-    logic [ProductWidth-1:0]   product;
-    logic                      unique_on;
-    logic                      unique_fail;
+    logic [3:0][HSumWidth+2:0]         partial;
+    logic [1:0][HSumWidth+4:0]         partial_sum;
+    logic [ProductWidth-1:0]           product;
+    logic                              unique_on;
+    logic                              unique_fail;
+    // margin
+    logic [TotalWeightWidth-1:0]       total_weight;
+    logic [3:0][FloorPartialWidth-1:0] floor_partial;
+    logic [1:0][FloorSumWidth-1:0]     floor_partial_sum;
+    logic [FloorProductWidth-1:0]      floor_product;
+    logic                              margin_fail;
   } stage_t;
 
   logic   [Stages:1] valid_q;
@@ -96,6 +108,7 @@ module tmk_sel_finish
     stage_d[1].x = x_i;
     stage_d[1].y = y_i;
     stage_d[1].inv_left = inv_left_i;
+    stage_d[1].total_weight = total_weight_i;
     stage_d[1].frame_last = frame_last_i;
 
     found = 1'b0;
@@ -130,6 +143,9 @@ module tmk_sel_finish
     for (int k = 0; k < 4; k++) begin
       stage_d[2].partial[k] = (uniqueness_i[2*k] ? (HSumWidth + 3)'(stage_q[1].c2) : '0) +
           (uniqueness_i[2*k+1] ? (HSumWidth + 3)'({stage_q[1].c2, 1'b0}) : '0);
+      stage_d[2].floor_partial[k] =
+          (margin_floor_i[2*k] ? FloorPartialWidth'(stage_q[1].total_weight) : '0) +
+          (margin_floor_i[2*k+1] ? FloorPartialWidth'({stage_q[1].total_weight, 1'b0}) : '0);
     end
   end
 
@@ -146,6 +162,8 @@ module tmk_sel_finish
     for (int k = 0; k < 2; k++) begin
       stage_d[3].partial_sum[k] = (HSumWidth + 5)'(stage_q[2].partial[2*k]) +
           (HSumWidth + 5)'({stage_q[2].partial[2*k+1], 2'b00});
+      stage_d[3].floor_partial_sum[k] = FloorSumWidth'(stage_q[2].floor_partial[2*k]) +
+          FloorSumWidth'({stage_q[2].floor_partial[2*k+1], 2'b00});
     end
   end
 
@@ -176,12 +194,20 @@ module tmk_sel_finish
       if (s == 4) begin
         stage_d[s].product = ProductWidth'(stage_q[s-1].partial_sum[0]) +
             ProductWidth'({stage_q[s-1].partial_sum[1], 4'b0000});
+        stage_d[s].floor_product = FloorProductWidth'(stage_q[s-1].floor_partial_sum[0]) +
+            FloorProductWidth'({stage_q[s-1].floor_partial_sum[1], 4'b0000});
       end
 
       // 256 C1 >= (256 - r) C2 is r C2 >= 256 (C2 - C1), off at r = 0
       if (s == 5) begin
         stage_d[s].unique_fail = stage_q[s-1].unique_on && stage_q[s-1].c2_exists &&
             (stage_q[s-1].product >= {stage_q[s-1].margin, 8'h00});
+      end
+
+      // 512 (C2 - C1) < f Wt, never at f = 0
+      if (s == 5) begin
+        stage_d[s].margin_fail = stage_q[s-1].c2_exists &&
+            ({stage_q[s-1].margin, 9'h000} < (HSumWidth + 9)'(stage_q[s-1].floor_product));
       end
     end
   end
@@ -220,7 +246,8 @@ module tmk_sel_finish
     res_d.x = stage_q[Stages].x;
     res_d.y = stage_q[Stages].y;
     res_d.frame_last = stage_q[Stages].frame_last;
-    res_d.invalid = stage_q[Stages].unique_fail || stage_q[Stages].inv_left;
+    res_d.invalid = stage_q[Stages].unique_fail || stage_q[Stages].margin_fail ||
+        stage_q[Stages].inv_left;
     if (!stage_q[Stages].refine) begin
       res_d.disp = disp_base;
     end else if (stage_q[Stages].negative) begin
@@ -268,6 +295,14 @@ module tmk_sel_finish
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[1] |-> stage_q[1].c1 <= hsum_t'(HSumBound))
   else $error("tmk_sel_finish: winner cost beyond its bound");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] |-> stage_q[1].total_weight <= TotalWeightWidth'(TotalWeightBound))
+  else $error("tmk_sel_finish: total weight beyond its bound");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[4] |-> stage_q[4].floor_product <= FloorProductWidth'(FloorProductBound))
+  else $error("tmk_sel_finish: floor product beyond its bound");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[Stages] && stage_q[Stages].refine |-> stage_q[Stages].refine_quot <= 6'd32)
