@@ -68,6 +68,7 @@ module tb_sel;
   int height;
   int ndisp;
   int unsigned ratio;
+  int unsigned margin_floor = 0;
   bit refine;
   int gain;
   int unsigned cost[];
@@ -126,6 +127,12 @@ module tb_sel;
     CoverUniqueTieAbove,
     CoverUniqueOffTie,
     CoverUniqueAbsentOn,
+    CoverMarginFail,
+    CoverMarginEqual,
+    CoverMarginAbsentOn,
+    CoverMarginOnly,
+    CoverUniqueOnly,
+    CoverMarginWeightMax,
     CoverConfSaturated,
     CoverConfFull,
     CoverWinnerAtZero,
@@ -150,6 +157,9 @@ module tb_sel;
     longint c2;
     bit exists;
     bit fail;
+    bit margin_fail;
+    longint gap;
+    longint floor_weight;
     int disp;
     int conf;
     dmax = min2(ndisp - 1, x);
@@ -178,6 +188,17 @@ module tb_sel;
     if (exists && ratio != 0 && c2 != 0 && c1 == c2) hits[CoverUniqueTieAbove]++;
     if (exists && ratio == 0 && c1 == c2) hits[CoverUniqueOffTie]++;
     if (!exists && ratio != 0) hits[CoverUniqueAbsentOn]++;
+    gap = 512 * (c2 - c1);
+    floor_weight = longint'(margin_floor) * longint'(weight[y*width+x]);
+    margin_fail = exists && gap < floor_weight;
+    if (margin_fail) hits[CoverMarginFail]++;
+    if (exists && margin_floor != 0 && gap == floor_weight) hits[CoverMarginEqual]++;
+    if (!exists && margin_floor != 0) hits[CoverMarginAbsentOn]++;
+    if (margin_fail && ratio != 0 && !fail) hits[CoverMarginOnly]++;
+    if (fail && margin_floor != 0 && !margin_fail) hits[CoverUniqueOnly]++;
+    if (exists && margin_floor == 255 && weight[y*width+x] == TotalWeightBound) begin
+      hits[CoverMarginWeightMax]++;
+    end
     if (d1 == 0 && dmax > 0) hits[CoverWinnerAtZero]++;
     if (d1 == dmax && dmax > 0) hits[CoverWinnerAtMax]++;
     if (d1 < dmax && cost_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
@@ -213,7 +234,7 @@ module tb_sel;
     res.disp = OutDispWidth'(disp);
     res.d1 = DispWidth'(d1);
     res.conf = ConfWidth'(conf);
-    res.invalid = fail || inv_left[y*width+x];
+    res.invalid = fail || margin_fail || inv_left[y*width+x];
     res.x = coord_t'(x);
     res.y = coord_t'(y);
     res.frame_last = (x == width - 1) && (y == height - 1);
@@ -397,18 +418,25 @@ module tb_sel;
   // Directed uniqueness case: cost c1 at d1, c2 at d2 (none for d2 < 0), others rest
   task automatic set_case(int x, int y, int d1, int unsigned c1, int d2, int unsigned c2,
                           int unsigned rest, bit want_fail);
+    set_weighted_case(x, y, d1, c1, d2, c2, rest, TotalWeightBound, want_fail);
+  endtask
+
+  // The same with the pixel's total weight, want_fail from both tests
+  task automatic set_weighted_case(int x, int y, int d1, int unsigned c1, int d2, int unsigned c2,
+                                   int unsigned rest, int unsigned total, bit want_fail);
     int base;
     tmk_left_res_t res;
     base = (y * width + x) * ndisp;
     for (int d = 0; d < ndisp; d++) cost[base+d] = rest;
     cost[base+d1] = c1;
     if (d2 >= 0) cost[base+d2] = c2;
-    weight[y*width+x] = TotalWeightBound;
+    weight[y*width+x] = total;
     inv_left[y*width+x] = 1'b0;
     res = model_left(x, y);
     if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
-      $error("directed case at (%0d, %0d), ratio %0d: model gives d1 %0d invalid %0b, want %0d %0b",
-             x, y, ratio, res.d1, res.invalid, d1, want_fail);
+      $error(
+          "directed case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
+          x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
       errors++;
     end
   endtask
@@ -420,6 +448,7 @@ module tb_sel;
     value.height = coord_t'(height);
     value.ndisp = (DispWidth + 1)'(ndisp);
     value.uniqueness = 8'(ratio);
+    value.margin_floor = MarginFloorWidth'(margin_floor);
     value.refine_enable = refine;
     value.conf_gain = 3'(gain);
     value.lr_enable = 1'b1;
@@ -611,6 +640,69 @@ module tb_sel;
     drive_frame(name, PaceRandom, PaceRandom, 1'b0);
   endtask
 
+  // Margin test at its limits on row 0, random pixels elsewhere. Each want_fail is
+  // worked out by hand from 512 (C2 - C1) < f Wt and the ratio test.
+  task automatic run_margin(string name, int unsigned r, int unsigned f);
+    margin_floor = f;
+    build_frame(32, 2, 32, r, 1'($urandom_range(1, 0)), $urandom_range(7, 0), 30);
+
+    // No second cost, at every floor
+    set_weighted_case(0, 0, 0, 4000, -1, 0, 4000, 200, 1'b0);
+    set_weighted_case(1, 0, 1, 4000, 0, 4001, 4001, 200, 1'b0);
+
+    // Zero total weight, every cost 0, the tie passes the margin test
+    set_weighted_case(3, 0, 0, 0, 2, 0, 0, 0, r != 0);
+
+    case (f)
+      0: begin
+        // Ties and gaps of 0 and 1 at the largest weight
+        set_weighted_case(12, 0, 3, 1_000_000, 9, 1_000_000, 2_000_000, TotalWeightBound, r != 0);
+        set_weighted_case(13, 0, 5, 0, 12, 0, Bound, TotalWeightBound, r != 0);
+        set_weighted_case(14, 0, 4, 7, 10, 8, 100, 5, r != 0 && r >= 32);
+        set_weighted_case(15, 0, 6, 90_000_000, 14, 90_000_001, Bound, TotalWeightBound, r != 0);
+      end
+      1: begin
+        // f Wt = 512, a gap of 1 passes and a tie fails, at f Wt = 513 a gap of 1 fails
+        set_weighted_case(12, 0, 3, 300, 9, 301, 1000, 513, 1'b1);
+        set_weighted_case(13, 0, 3, 300, 9, 300, 1000, 512, 1'b1);
+        set_weighted_case(14, 0, 3, 0, 9, 1, 1000, 512, 1'b0);
+        set_weighted_case(15, 0, 3, 0, 9, 0, 1000, 512, 1'b1);
+      end
+      45: begin
+        // f Wt = 46,080 = 512 x 90: a gap of 90 passes, 89 fails
+        set_weighted_case(12, 0, 4, 1000, 10, 1090, 20_000, 1024, 1'b0);
+        set_weighted_case(13, 0, 4, 1000, 10, 1089, 20_000, 1024, 1'b1);
+        // f Wt = 45,000, between 512 x 87 and 512 x 88
+        set_weighted_case(14, 0, 4, 1000, 10, 1088, 20_000, 1000, 1'b0);
+        set_weighted_case(15, 0, 4, 1000, 10, 1087, 20_000, 1000, 1'b1);
+        // Ratio 16 fails at 256 x 15,000 >= 240 x 16,000, the margin of 1000 passes
+        set_weighted_case(16, 0, 4, 15_000, 10, 16_000, 20_000, 1024, 1'b1);
+        set_weighted_case(17, 0, 4, 14_999, 10, 16_000, 20_000, 1024, 1'b0);
+        // Winner cost 0, the ratio passes and the margin decides
+        set_weighted_case(18, 0, 4, 0, 10, 89, 20_000, 1024, 1'b1);
+        set_weighted_case(19, 0, 4, 0, 10, 90, 20_000, 1024, 1'b0);
+        // A second cost to the left of the winner
+        set_weighted_case(20, 0, 12, 1000, 3, 1089, 20_000, 1024, 1'b1);
+        set_weighted_case(21, 0, 12, 1000, 3, 1090, 20_000, 1024, 1'b0);
+      end
+      255: begin
+        // Largest weight, f Wt = 1,003,745,280 = 512 x 1,960,440
+        set_weighted_case(12, 0, 4, 0, 10, 1_960_440, Bound, TotalWeightBound, 1'b0);
+        set_weighted_case(13, 0, 4, 0, 10, 1_960_439, Bound, TotalWeightBound, 1'b1);
+        set_weighted_case(14, 0, 4, 92_000_000, 10, 93_960_440, Bound, TotalWeightBound, 1'b0);
+        set_weighted_case(15, 0, 4, 92_000_000, 10, 93_960_439, Bound, TotalWeightBound, 1'b1);
+        // A tie at 0 fails, the largest gap passes
+        set_weighted_case(31, 0, 7, 0, 31, 0, Bound, TotalWeightBound, 1'b1);
+        set_weighted_case(30, 0, 7, 0, 30, Bound, Bound, TotalWeightBound, 1'b0);
+      end
+      default: begin
+      end
+    endcase
+
+    pack_frame();
+    drive_frame(name, PaceRandom, PaceRandom, 1'b0);
+  endtask
+
   // Abort in mid-frame, then a clean frame
   task automatic run_abort(string name);
     build_frame(64, 3, 64, 20, 1'b1, 1, 30);
@@ -690,12 +782,14 @@ module tb_sel;
     // Full rate at eight groups, outputs always ready
     run_frame("full_rate_128", 272, 3, 128, 0, 1'b1, 0, 30, PaceFull, PaceFull, 1'b1);
     run_frame("full_rate_narrow", 64, 3, 128, 40, 1'b1, 2, 50, PaceFull, PaceFull, 1'b1);
-    // Every ndisp, patterns everywhere
+    // Every ndisp, patterns everywhere, random margin floors
     for (int d = 16; d <= 128; d += 16) begin
+      margin_floor = $urandom_range(255, 0);
       run_frame($sformatf("patterns_d%0d", d), 16 * $urandom_range(12, 1), 2, d, $urandom_range(
                 255, 0), 1'($urandom_range(1, 0)), $urandom_range(7, 0), 80, PaceRandom, PaceRandom,
                 1'b0);
     end
+    margin_floor = 0;
     // Output stalls and gaps
     run_frame("stalls_128", 160, 3, 128, 30, 1'b1, 3, 60, PaceFull, PaceRandom, 1'b0);
     run_frame("bursty_48", 96, 4, 48, 100, 1'b1, 1, 60, PaceBursty, PaceBursty, 1'b0);
@@ -712,6 +806,14 @@ module tb_sel;
     run_uniqueness("unique_r15", 15);
     run_uniqueness("unique_r16", 16);
     run_uniqueness("unique_r255", 255);
+    // Margin floors at their limits
+    run_margin("margin_f0_r0", 0, 0);
+    run_margin("margin_f0_r16", 16, 0);
+    run_margin("margin_f1_r0", 0, 1);
+    run_margin("margin_f45_r16", 16, 45);
+    run_margin("margin_f255_r1", 1, 255);
+    run_margin("margin_f255_r0", 0, 255);
+    margin_floor = 0;
     // Abort, then a clean frame
     run_abort("abort");
     run_reset("reset_mid_frame");
