@@ -655,10 +655,10 @@ module tb_sel;
 
     case (f)
       0: begin
-        // Ties and gaps of 0 and 1 at the largest weight
+        // Ties and gaps of 1 never fail
         set_weighted_case(12, 0, 3, 1_000_000, 9, 1_000_000, 2_000_000, TotalWeightBound, r != 0);
         set_weighted_case(13, 0, 5, 0, 12, 0, Bound, TotalWeightBound, r != 0);
-        set_weighted_case(14, 0, 4, 7, 10, 8, 100, 5, r != 0 && r >= 32);
+        set_weighted_case(14, 0, 4, 7, 10, 8, 100, 5, r >= 32);
         set_weighted_case(15, 0, 6, 90_000_000, 14, 90_000_001, Bound, TotalWeightBound, r != 0);
       end
       1: begin
