@@ -243,7 +243,7 @@ Results
 
 ``tmk_sel`` emits one left result per output pixel in raster order. The result
 carries the 7.4 disparity before the left-right check and median, the integer
-winner ``d1``, the confidence and ``invalid`` (uniqueness failed or
+winner ``d1``, the confidence and ``invalid`` (uniqueness or margin failed, or
 ``inv_left``). It emits the final right disparities ``dR(xr, y)`` in raster
 order of ``xr``, each with the right pixel's ``inv_right``. Right pixel ``xr``
 is final once left pixel ``min(xr + D - 1, W - 1)`` of its row has been

@@ -475,23 +475,36 @@ sequence order. ``next_record`` is 0 after reset, because ``SEQ`` resets to 0.
 A driver that never acknowledges gets two frames and then a start held in
 HOLD. The counters of a record are listed in section "Frame records".
 
-Uniqueness test
----------------
+Uniqueness and margin tests
+---------------------------
 
-The uniqueness test marks a pixel invalid when its best cost ``C1`` is not
-clearly below the best cost ``C2`` of the levels at least two away from the
-winner. With ``r`` = ``UNIQUENESS`` from 1 to 255 a pixel fails when ``C2``
-exists and ``256 C1 >= (256 - r) C2``, and ``r`` = 0 turns the test off
-(section "Winner and second cost"). The comparison includes equality, so a tie
-between ``C1`` and ``C2`` fails at every nonzero ratio, a tie at 0 included.
-Inside a flat patch wider than the 31-pixel window every cost of a pixel is 0,
-so such a pixel fails the test whenever it is on. With the test off its winner
-is disparity 0, the lowest level of the tie.
+Two tests in ``UNIQUENESS`` mark a pixel invalid when its match is ambiguous
+(section "Winner and second cost"). Both compare the best cost ``C1`` with the
+best cost ``C2`` of the levels at least two away from the winner.
 
-The reset value of ``UNIQUENESS`` is given in section "Register map", and the
-accuracy target of the specification is measured with every register at its
-reset value. A larger ratio marks more pixels invalid, and ``REC_INVALID`` of
-each frame record counts the invalid pixels of the frame.
+The uniqueness test takes the ratio ``r`` in RATIO. For ``r`` from 1 to 255 a
+pixel fails when ``C2`` exists and ``256 C1 >= (256 - r) C2``, and ``r = 0``
+turns the test off. The comparison includes equality, so a tie between ``C1``
+and ``C2`` fails at every nonzero ratio, a tie at 0 included. Inside a flat
+patch wider than the 31-pixel window every cost of a pixel is 0, so such a pixel
+fails whenever the test is on. With the test off its winner is disparity 0, the
+lowest level of the tie.
+
+The margin test takes the floor ``f`` in FLOOR and fails when
+``512 (C2 - C1) < f Wt``, where ``Wt`` is the pixel's total weight. It asks for
+a minimum gap in the weighted mean Hamming cost, in steps of 1/512 bit, and
+``f = 0`` turns it off. It rejects pixels of repeated texture whose best two
+costs are large and close, at a lower cost in invalid pixels than a larger
+ratio.
+
+The reset value is 0x0001, a ratio of 1 and a floor of 0, so that ties fail and
+the margin test is off. It was chosen on a tuning scene set that shares no scene
+with the accuracy scene set, as the setting with the lowest invalid share whose
+bad rate meets the specification's 6% limit. The sweeps are in the test plan
+(``make model-tuning``). A larger ratio or a nonzero floor marks more pixels
+invalid and fewer wrong. On the tuning set a floor of 12 at ratio 1 gave 3.92%
+bad and 19.65% invalid, against 5.76% and 16.58% at the reset value.
+``REC_INVALID`` of each frame record counts the invalid pixels of the frame.
 
 After an error or an abort
 --------------------------
