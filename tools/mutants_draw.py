@@ -20,13 +20,14 @@ import re
 import subprocess
 import sys
 
-UNITS = ["regs", "rd", "mesh", "tcache", "remap", "lbuf", "cwgt", "vagg", "hagg", "sel", "post"]
+# The test that runs a unit's rows: its own testbench, or the unit test that covers it
+TESTS = {"regs": "unit-regs", "rd": "unit-tcache", "mesh": "unit-mesh", "tcache": "unit-tcache",
+         "remap": "unit-remap", "lbuf": "unit-lbuf", "cwgt": "unit-lbuf", "vagg": "unit-agg",
+         "hagg": "unit-agg", "sel": "unit-sel", "post": "unit-post"}
+UNITS = list(TESTS)
 # tmk_credit_fifo.sv goes with vagg, whose only row was drawn before the file existed, so
 # that no earlier draw changes. An empty unit in --shared leaves a file out.
 SHARED = {"tmk_fifo.sv": "sel", "tmk_credit_fifo.sv": "vagg"}
-# Units without a testbench of their own and the unit test that covers them
-COVERED_BY = {"rd": "unit-tcache", "cwgt": "unit-lbuf", "vagg": "unit-agg", "hagg": "unit-agg"}
-MAKEFILES = ["Makefile", "dv/unit/*/unit.mk"]
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 CONTROL_WORDS = re.compile(
@@ -238,27 +239,13 @@ def shuf(lines, count, seed, work):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def default_test(unit):
-    """unit-<unit> if a makefile has that target, written out or made by tmk_unit."""
-    target = f"unit-{unit}"
-    rule = re.compile(rf"^{re.escape(target)}\s*:", re.MULTILINE)
-    template = re.compile(rf"\$\(call\s+tmk_unit\s*,\s*{re.escape(unit)}\s*,")
-    for pattern in MAKEFILES:
-        for makefile in sorted(pathlib.Path(".").glob(pattern)):
-            text = makefile.read_text()
-            if rule.search(text) or template.search(text):
-                return target
-    return COVERED_BY.get(unit, "test")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to draw")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units")
     parser.add_argument("--test", action="append", default=[],
-                        help="unit=make-target, default unit-<unit>, the unit test that "
-                        "covers the unit, or test")
+                        help="unit=make-target instead of the unit's test in TESTS")
     parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
                         help="draw half and half, or only one kind for a replacement row")
     parser.add_argument("--first-id", type=int, default=0,
@@ -335,7 +322,7 @@ def main():
         new_rows.append({
             "id": f"m{next_id:03d}", "unit": unit, "file": file_name, "line": number,
             "kind": kind, "old": text.strip(), "new": mutated.strip(),
-            "test": tests.get(unit, default_test(unit)), "status": "drawn"})
+            "test": tests.get(unit, TESTS[unit]), "status": "drawn"})
         next_id += 1
 
     with TABLE.open("a") as handle:
