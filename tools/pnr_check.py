@@ -4,23 +4,11 @@ import pathlib
 import re
 import sys
 
-FIGURES = {
-    "design": str,
-    "std_cells": int,
-    "macros": int,
-    "cell_area_um2": float,
-    "core_area_um2": float,
-    "utilization_pct": float,
-    "setup_wns_WC_ps": float,
-    "setup_tns_WC_ps": float,
-    "hold_wns_WC_ps": float,
-    "hold_tns_WC_ps": float,
-    "setup_wns_BC_ps": float,
-    "setup_tns_BC_ps": float,
-    "hold_wns_BC_ps": float,
-    "hold_tns_BC_ps": float,
-    "unrouted_nets": int,
-}
+FIGURES = {"design": str, "std_cells": int, "macros": int, "cell_area_um2": float, "core_area_um2": float,
+           "utilization_pct": float}
+FIGURES.update({f"{check}_{kind}_{corner}_ps": float
+                for corner in ("WC", "BC") for check in ("setup", "hold") for kind in ("wns", "tns")})
+FIGURES["unrouted_nets"] = int
 
 # Lines of the detailed router's violation report
 DRC_LINES = [
