@@ -14,9 +14,6 @@ GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 GLS_TIME := /usr/bin/time -v
 
-# Reset of make netlist-x, in clock cycles
-GLS_RESET_CYCLES ?= 16
-GLS_CHECK_CYCLES ?= 200
 # Part modules of make netlist-x whose outputs are driven unknown instead of
 # simulated, a regular expression on the module name. With the gates and UDPs
 # of the ASAP7 models an unknown input never makes an output known, so a pass
@@ -80,8 +77,7 @@ netlist-x: $(GLS_X_DIR)/tmk_tb.v $(GLS_X_DIR)/netlist_gates.v
 	@rm -f $(GLS_X_DIR)/reset.vvp $(GLS_X_DIR)/reset.log
 	@echo "netlist-x: $(GLS_NETLIST), $$(wc -l < $(GLS_X_DIR)/stubbed.txt) parts left unknown"
 	@$(GLS_TIME) -o $(GLS_X_DIR)/reset_compile.time nice -n 10 iverilog -g2012 -o $(GLS_X_DIR)/reset.vvp \
-	  -s tmk_gls_reset_tb -P tmk_gls_reset_tb.ResetCycles=$(GLS_RESET_CYCLES) \
-	  -P tmk_gls_reset_tb.CheckCycles=$(GLS_CHECK_CYCLES) dv/gls/tmk_gls_reset_tb.v $(GLS_X_DIR)/tmk_tb.v \
+	  -s tmk_gls_reset_tb dv/gls/tmk_gls_reset_tb.v $(GLS_X_DIR)/tmk_tb.v \
 	  $(GLS_X_DIR)/tmk_top.v $(GLS_X_DIR)/netlist_gates.v $(GLS_X_DIR)/fakeram.v $(GLS_CELLS) \
 	  > $(GLS_X_DIR)/reset_compile.log 2>&1 \
 	  || { grep -v "ifnone with an edge-sensitive path\|Timing checks are not supported" \
@@ -96,11 +92,11 @@ netlist-x: $(GLS_X_DIR)/tmk_tb.v $(GLS_X_DIR)/netlist_gates.v
 	  "vvp $(call gls_usage,$(GLS_X_DIR)/reset_run.time)"
 
 # ASAP7 cells written from their Liberty functions for Verilator
-$(GLS_TEST_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
+$(GLS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
 	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(@D)/cells_liberty.log -c dv/gls/gls_cells.tcl \
-	  > /dev/null 2>&1 || { tail -20 $(@D)/cells_liberty.log; echo "netlist-test: FAIL cell models"; exit 1; }
+	  > /dev/null 2>&1 || { tail -20 $(@D)/cells_liberty.log; echo "gls: FAIL cell models"; exit 1; }
 
 # The harness of make harness, built on the netlist. Every part module is
 # verilated on its own (--hierarchical, the parts carry hier_block), because
@@ -111,13 +107,13 @@ GLS_BUILD_JOBS ?= 2
 GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
   --hierarchical -Wno-style
 
-$(GLS_HARNESS_BIN): $(GLS_TEST_DIR)/prep.done $(GLS_TEST_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) \
+$(GLS_HARNESS_BIN): $(GLS_TEST_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) \
   $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
 	@rm -f $@
 	@echo "netlist-test: building the harness on $(GLS_NETLIST)"
 	@$(GLS_TIME) -o $(GLS_TEST_DIR)/build.time nice -n 10 $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_TEST_DIR)/obj \
 	  -o $(CURDIR)/$@ rtl/tmk_pkg.sv $(GLS_TEST_DIR)/tmk_top.v $(GLS_TEST_DIR)/netlist.v $(GLS_TEST_DIR)/fakeram.v \
-	  $(GLS_TEST_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
+	  $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
 	  > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { grep -E "%Error|error:" $(GLS_TEST_DIR)/build.log | head -20; tail -5 $(GLS_TEST_DIR)/build.log; \
 	    echo "netlist-test: FAIL harness build"; exit 1; }
@@ -166,12 +162,6 @@ GLS_PARTS_MAKEFLAGS := OPT_FAST=$(GLS_PARTS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_P
 
 .PHONY: netlist-test-parts netlist-test-part
 
-$(GLS_PARTS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
-	@mkdir -p $(@D)
-	@rm -f $@
-	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(@D)/cells_liberty.log -c dv/gls/gls_cells.tcl \
-	  > /dev/null 2>&1 || { tail -20 $(@D)/cells_liberty.log; echo "netlist-test-parts: FAIL cell models"; exit 1; }
-
 $(GLS_PARTS_DIR)/groups.txt: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST)) \
   dv/gls/gls_parts.py dv/gls/gls.mk
 	@mkdir -p $(@D)
@@ -183,12 +173,12 @@ $(GLS_PARTS_DIR)/groups.txt: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),
 
 # One group: sources, Verilator, C++ compile, the test, then the check that
 # every shim sat at the instance it was made for
-netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_PARTS_DIR)/cells_liberty.v
+netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
 	@rm -rf $(GLS_PART_DIR)
 	@python3 dv/gls/gls_parts.py prep $(GLS_NETLIST) $(GLS_PARTS_GROUPS) $(GLS_PART) $(GLS_PART_DIR)
 	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/verilate.usage $(GLS_PARTS_MEMORY) -- \
 	  nice -n 10 $(VERILATOR) $(GLS_PARTS_FLAGS) --Mdir $(GLS_PART_DIR)/obj -o $(CURDIR)/$(GLS_PART_DIR)/tmk_harness \
-	  -f $(GLS_PART_DIR)/sources.f $(GLS_PARTS_DIR)/cells_liberty.v $(HARNESS_SV) \
+	  -f $(GLS_PART_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_PART_DIR)/verilate.log 2>&1 \
 	  || { grep -E "%Error|gls-parts" $(GLS_PART_DIR)/verilate.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) Verilator, $$(cat $(GLS_PART_DIR)/verilate.usage)"; exit 1; }
@@ -212,7 +202,7 @@ netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_PARTS_DIR)/cells_liberty.v
 
 # Every group in turn. A group that fails or cannot run fails the target, after
 # the rest have run.
-netlist-test-parts: $(GLS_PARTS_GROUPS) $(GLS_PARTS_DIR)/cells_liberty.v
+netlist-test-parts: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
 	@rm -f $(GLS_PARTS_DIR)/summary.txt
 	@count=$$(grep -c . $(GLS_PARTS_GROUPS)); failed=0; \
 	  for part in $$(seq 1 $$count); do \
