@@ -47,10 +47,10 @@ MODEL_TESTS :=
 FORMAL_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include dv/model/model.mk
--include dv/harness/harness.mk
+include dv/harness/harness.mk
 include $(wildcard formal/*/formal.mk)
--include dv/coverage/coverage.mk
--include syn/synth.mk
+include dv/coverage/coverage.mk
+include syn/synth.mk
 include syn/pnr/pnr.mk
 include dv/gls/gls.mk
 
@@ -69,22 +69,14 @@ test:
 	@mkdir -p $(BUILD)
 	@tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
 
-# Before the top exists, every module that is present is elaborated as its own top
-ELAB_TOP := $(if $(wildcard rtl/tmk_top.sv),tmk_top,)
 elab:
 	@mkdir -p $(BUILD)/elab
-	@date +%s > $(BUILD)/elab/start
-	@if [ -n "$(ELAB_TOP)" ]; then cp syn/tmk_syn.f $(BUILD)/elab/syn.f; else \
-	  echo "NOTE elab: rtl/tmk_top.sv does not exist, elaborating the existing modules"; \
-	  grep -v '^//' syn/tmk_syn.f | while read -r file; do [ ! -f "$$file" ] || echo "$$file"; done \
-	    > $(BUILD)/elab/syn.f; fi
 	@rm -f $(BUILD)/elab/yosys.log $(BUILD)/elab/elab.json
-	@TMPDIR=/tmp ELAB_TOP="$(ELAB_TOP)" ELAB_FILELIST=$(BUILD)/elab/syn.f \
-	  ELAB_JSON=$(BUILD)/elab/elab.json yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl \
-	  > /dev/null 2>&1; status=$$?; \
+	@start=$$(date +%s); TMPDIR=/tmp ELAB_JSON=$(BUILD)/elab/elab.json \
+	  yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl > /dev/null 2>&1; status=$$?; \
 	  python3 tools/elab_check.py $(BUILD)/elab/yosys.log $(BUILD)/elab/elab.json; check=$$?; \
 	  if [ $$status -ne 0 ]; then tail -20 $(BUILD)/elab/yosys.log; echo "elab: FAIL (yosys exit $$status)"; fi; \
-	  echo "elab: done in $$(( $$(date +%s) - $$(cat $(BUILD)/elab/start) )) s"; \
+	  echo "elab: done in $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] && [ $$check -eq 0 ]
 
 SV_SOURCES = $(shell find rtl dv syn -name '*.sv' 2>/dev/null)
