@@ -5,23 +5,14 @@
 # buffer on each port, so that a net between two parts drives one buffer per
 # part after linking, and the nets inside are gain buffered as in a one-unit run.
 set dir $::env(SYNTH_OUT)
-set lib_dir $::env(SYNTH_LIB_DIR)
 set part [lindex $::env(SYNTH_PART) 0]
 
-foreach group {AO INVBUF OA SIMPLE} {
-  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz] {
-    read_liberty $lib
-  }
+source syn/libs.tcl
+foreach lib [concat $std_libs $macro_libs] {
+  read_liberty $lib
 }
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro $::env(SYNTH_FAKERAMS) {
-  read_liberty $lib_dir/$macro.lib
-}
-set lef_dir [file join [file dirname $lib_dir] .. lef]
-read_lef $lef_dir/asap7_tech_1x_201209.lef
-read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-foreach macro $::env(SYNTH_FAKERAMS) {
-  read_lef $lef_dir/$macro.lef
+foreach lef $lefs {
+  read_lef $lef
 }
 
 proc read_text {name} {
@@ -109,46 +100,43 @@ read_verilog $dir/renamed.v
 link_design $own
 read_sdc syn/pnr/constraint.sdc
 
-# Cells the ASAP7 platform keeps out of its own flow, as in the mapping
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use $dont_use_cells
 set below_buffer BUFx2_ASAP7_75t_R
 set below_loads 4
 
 # ABC buffers long nets as chains, so its buffers are replaced by trees
 set before [llength [get_cells *]]
-if {$::env(SYNTH_REPAIR_ARGS) ne "none"} {
-  remove_buffers
+remove_buffers
 
-  # A net that a part below drives has no driver here, so repair_design would
-  # leave it alone. One with more than a few loads gets a buffer at the pin
-  # of the part below to repair from.
-  set below_count 0
-  foreach instance [get_cells *] {
-    if {![string match synth_part_* [get_property $instance ref_name]]} {
+# A net that a part below drives has no driver here, so repair_design would
+# leave it alone. One with more than a few loads gets a buffer at the pin
+# of the part below to repair from.
+set below_count 0
+foreach instance [get_cells *] {
+  if {![string match synth_part_* [get_property $instance ref_name]]} {
+    continue
+  }
+  foreach pin [get_pins -of_objects $instance] {
+    if {[get_property $pin direction] ne "output"} {
       continue
     }
-    foreach pin [get_pins -of_objects $instance] {
-      if {[get_property $pin direction] ne "output"} {
-        continue
-      }
-      set net [get_nets -quiet -of_objects $pin]
-      if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] <= $below_loads + 1} {
-        continue
-      }
-      incr below_count
-      set buffer_net [make_net below_net_$below_count]
-      disconnect_pin $net $pin
-      connect_pin $buffer_net $pin
-      make_instance below_buffer_$below_count $below_buffer
-      connect_pin $buffer_net below_buffer_$below_count/A
-      connect_pin $net below_buffer_$below_count/Y
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net eq "" || [llength [get_pins -quiet -of_objects $net]] <= $below_loads + 1} {
+      continue
     }
+    incr below_count
+    set buffer_net [make_net below_net_$below_count]
+    disconnect_pin $net $pin
+    connect_pin $buffer_net $pin
+    make_instance below_buffer_$below_count $below_buffer
+    connect_pin $buffer_net below_buffer_$below_count/A
+    connect_pin $net below_buffer_$below_count/Y
   }
-  puts "buffer: $below_count nets driven from a part below buffered"
-
-  buffer_ports -inputs -outputs
-  repair_design {*}$::env(SYNTH_REPAIR_ARGS)
 }
+puts "buffer: $below_count nets driven from a part below buffered"
+
+buffer_ports -inputs -outputs
+repair_design -pre_placement
 puts "buffer: $part cells $before before, [llength [get_cells *]] after"
 report_worst_slack -max -digits 1
 

@@ -8,31 +8,22 @@
 # top, and those that chain through more than one unit.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
-set lib_dir $::env(SYNTH_LIB_DIR)
 set mode [expr {[info exists ::env(SYNTH_STA_MODE)] ? $::env(SYNTH_STA_MODE) : "paths"}]
 set paths_per_unit 4
 set cross_paths 12
 set through_paths 2000
 
-foreach group {AO INVBUF OA SIMPLE} {
-  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz] {
-    read_liberty $lib
-  }
-}
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro $::env(SYNTH_FAKERAMS) {
-  read_liberty $lib_dir/$macro.lib
+source syn/libs.tcl
+foreach lib [concat $std_libs $macro_libs] {
+  read_liberty $lib
 }
 
 # Under openroad the netlist is first buffered and sized without placement,
 # which plain OpenSTA cannot do
 set repair [expr {[llength [info commands repair_design]] > 0}]
 if {$repair} {
-  set lef_dir [file join [file dirname $lib_dir] .. lef]
-  read_lef $lef_dir/asap7_tech_1x_201209.lef
-  read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-  foreach macro $::env(SYNTH_FAKERAMS) {
-    read_lef $lef_dir/$macro.lef
+  foreach lef $lefs {
+    read_lef $lef
   }
 }
 read_verilog $out/netlist.v
@@ -186,12 +177,9 @@ if {$mode eq "ports"} {
 }
 
 # ABC buffers long nets as chains, so its buffers are replaced by trees
-if {$repair && $::env(SYNTH_REPAIR_ARGS) ne "none"} {
+if {$repair} {
   remove_buffers
-  if {$::env(SYNTH_MAX_FANOUT) ne ""} {
-    set_max_fanout $::env(SYNTH_MAX_FANOUT) [current_design]
-  }
-  repair_design {*}$::env(SYNTH_REPAIR_ARGS)
+  repair_design -pre_placement
 }
 
 # Worst path to every endpoint, filed under the unit that holds the endpoint

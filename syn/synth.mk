@@ -10,20 +10,14 @@ SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap
 SYNTH_SPLIT ?= $(if $(filter tmk_top,$(UNIT)),1,0)
 SYNTH_JOBS ?= 4
 # Gain buffering before timing. A split run buffers every part netlist on its
-# own under openroad (syn/buffer.tcl), SYNTH_BUFFER_JOBS at a time, and times
-# the linked buffered parts under plain sta. Buffering the linked design in one
+# own under openroad (syn/buffer.tcl), SYNTH_JOBS at a time, and times the
+# linked buffered parts under plain sta. Buffering the linked design in one
 # openroad run did not finish in 25 minutes. A one-unit run buffers and times
-# its netlist in one openroad run. Plain repair_design (SYNTH_REPAIR_ARGS= with
-# SYNTH_MAX_FANOUT=16) inserted no buffers in the unplaced netlist, and
-# SYNTH_REPAIR_ARGS=none keeps the buffer chains of ABC, which time high-fanout
-# nets at tens of nanoseconds. Neither gives figures to sign off.
-SYNTH_STA ?= $(if $(filter 1,$(SYNTH_SPLIT)),sta,openroad -threads 1)
-SYNTH_BUFFER_JOBS ?= 4
-SYNTH_REPAIR_ARGS ?= -pre_placement
-SYNTH_MAX_FANOUT ?=
+# its netlist in one openroad run. Without -pre_placement, repair_design
+# inserted no buffers in the unplaced netlist.
+SYNTH_STA = $(if $(filter 1,$(SYNTH_SPLIT)),sta,openroad -threads 1)
 SYNTH_ENV = TMPDIR=/tmp SYNTH_TOP=$(UNIT) SYNTH_OUT=$(SYNTH_DIR) \
-  SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)" \
-  SYNTH_REPAIR_ARGS="$(SYNTH_REPAIR_ARGS)" SYNTH_MAX_FANOUT="$(SYNTH_MAX_FANOUT)"
+  SYNTH_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM SYNTH_FAKERAMS="$(SYNTH_FAKERAMS)"
 SYNTH_TIME = /usr/bin/time -v
 
 .PHONY: synth synth-netlist synth-timing
@@ -32,40 +26,21 @@ synth: synth-netlist
 	@$(MAKE) --no-print-directory synth-timing UNIT=$(UNIT)
 
 synth-netlist:
+	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@rm -rf $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/netlist.v $(SYNTH_DIR)/*.time \
-	  $(SYNTH_DIR)/reused.txt
-	@[ -n "$(SYNTH_ONLY)" ] && [ -f $(SYNTH_DIR)/parts.txt ] && mv $(SYNTH_DIR)/parts.txt $(SYNTH_DIR)/parts.old \
-	  || rm -rf $(SYNTH_DIR)/part $(SYNTH_DIR)/parts.txt $(SYNTH_DIR)/parts.old
 	@date +%s > $(SYNTH_DIR)/start
 ifeq ($(SYNTH_SPLIT),1)
 	@$(SYNTH_ENV) SYNTH_MODE=list yosys -q -l $(SYNTH_DIR)/list.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/list.log; echo "synth: FAIL $(UNIT) (yosys list)"; exit 1; }
 	@echo "synth: $(UNIT) in $$(wc -l < $(SYNTH_DIR)/parts.txt) parts, $(SYNTH_JOBS) at a time"
-	@# With SYNTH_ONLY=<regex>, a part whose name does not match keeps the netlist of
-	@# the previous run, and reused.txt lists it for the report
-	@touch $(SYNTH_DIR)/reused.txt; for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
-	  name=$$(sed -n $${part}p $(SYNTH_DIR)/parts.txt); \
-	  if [ -n "$(SYNTH_ONLY)" ] && ! echo "$$name" | grep -qE '$(SYNTH_ONLY)' \
-	    && [ -f $(SYNTH_DIR)/part/$$part/netlist.v ] \
-	    && [ "$$(sed -n $${part}p $(SYNTH_DIR)/parts.old)" = "$$name" ]; then \
-	    echo "$$name" >> $(SYNTH_DIR)/reused.txt; else echo $$part; fi; \
-	  done > $(SYNTH_DIR)/todo.txt
-	@xargs -a $(SYNTH_DIR)/todo.txt -P $(SYNTH_JOBS) -I{} sh -c '\
-	  dir=$(SYNTH_DIR)/part/{}; rm -rf $$dir; mkdir -p $$dir; \
+	@seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt) | xargs -P $(SYNTH_JOBS) -I{} sh -c '\
+	  dir=$(SYNTH_DIR)/part/{}; mkdir -p $$dir; \
 	  $(SYNTH_ENV) SYNTH_MODE=part SYNTH_OUT=$$dir SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
 	  $(SYNTH_TIME) -o $$dir/yosys.time yosys -q -l $$dir/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $$dir/yosys.log; echo "synth: FAIL part {} (yosys)"; exit 255; }'
-	@# Buffering of every part whose netlist or buffering script is newer than
-	@# its buffered netlist
-	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
-	  buffered=$(SYNTH_DIR)/part/$$part/buffered.v; \
-	  [ $$buffered -nt $(SYNTH_DIR)/part/$$part/netlist.v ] && [ $$buffered -nt syn/buffer.tcl ] \
-	    && [ $$buffered -nt syn/pnr/constraint.sdc ] || echo $$part; \
-	  done > $(SYNTH_DIR)/buffer.txt
-	@echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/buffer.txt) parts, $(SYNTH_BUFFER_JOBS) at a time"
-	@xargs -a $(SYNTH_DIR)/buffer.txt -P $(SYNTH_BUFFER_JOBS) -I{} sh -c '\
-	  dir=$(SYNTH_DIR)/part/{}; rm -f $$dir/buffered.v $$dir/buffer.log $$dir/buffer.time; \
+	@echo "synth: buffering $$(wc -l < $(SYNTH_DIR)/parts.txt) parts, $(SYNTH_JOBS) at a time"
+	@seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt) | xargs -P $(SYNTH_JOBS) -I{} sh -c '\
+	  dir=$(SYNTH_DIR)/part/{}; \
 	  $(SYNTH_ENV) SYNTH_OUT=$$dir SYNTH_PARTS=$(SYNTH_DIR)/parts.txt \
 	  SYNTH_PART="$$(sed -n {}p $(SYNTH_DIR)/parts.txt)" \
 	  $(SYNTH_TIME) -o $$dir/buffer.time openroad -threads 1 -no_splash -exit syn/buffer.tcl \

@@ -5,8 +5,6 @@
 # of them with the modules below it left as black boxes.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
-set lib_dir $::env(SYNTH_LIB_DIR)
-set fakerams $::env(SYNTH_FAKERAMS)
 set mode [expr {[info exists ::env(SYNTH_MODE)] ? $::env(SYNTH_MODE) : "whole"}]
 
 # Unit boundaries, and the aggregation lanes, stay for per-unit figures
@@ -22,24 +20,15 @@ proc patterns {names} {
   return $result
 }
 
-set cell_libs {}
-foreach group {AO INVBUF OA SIMPLE} {
-  lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
-}
-set seq_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-set macro_libs {}
-foreach macro $fakerams {
-  lappend macro_libs $lib_dir/$macro.lib
-}
+source syn/libs.tcl
 
-# Cells the ASAP7 platform keeps out of its own flow
 set dont_use {}
-foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+foreach cell $dont_use_cells {
   lappend dont_use -dont_use $cell
 }
 
 # Cell definitions, so that checks see the pin directions of mapped cells
-foreach lib [concat $cell_libs [list $seq_lib]] {
+foreach lib $std_libs {
   yosys read_liberty -lib $lib
 }
 
@@ -94,7 +83,7 @@ yosys opt -purge
 
 # Technology mapping
 set liberty_args {}
-foreach lib [concat $cell_libs [list $seq_lib]] {
+foreach lib $std_libs {
   lappend liberty_args -liberty $lib
 }
 # Flops named after their outputs, for readable path reports
@@ -118,7 +107,7 @@ yosys check -assert
 
 # Area per module, standard cells and macros
 set stat_args {}
-foreach lib [concat $cell_libs [list $seq_lib] $macro_libs] {
+foreach lib [concat $std_libs $macro_libs] {
   lappend stat_args -liberty $lib
 }
 yosys tee -o $out/area.rpt stat {*}$stat_args
