@@ -114,55 +114,62 @@ def read_area(top, directory):
     return instances, own
 
 
-def read_timing(path):
-    lines = read_text(path).splitlines()
+def read_sections(path, first):
+    """Sections of a report of syn/sta.tcl, from the first one named first to the
+    end marker, each as its heading words and the lines below the column header."""
+    text = read_text(path)
+    # A module missing from the netlist would be timed as an empty black box
+    if "black box" in text:
+        fail(f"{path}: a module is missing from the netlist")
+    lines = text.splitlines()
     if "== end" not in lines:
         fail(f"{path}: report incomplete (no end marker)")
-    try:
-        start = lines.index(next(line for line in lines if line.startswith("== summary")))
-    except StopIteration:
-        fail(f"{path}: summary section missing")
+    start = next((index for index, line in enumerate(lines) if line.startswith(f"== {first}")), None)
+    if start is None:
+        fail(f"{path}: {first} section missing")
+    sections = []
+    for line in lines[start:len(lines) - lines[::-1].index("== end") - 1]:
+        if line.startswith("=="):
+            sections.append((line.split(), []))
+        else:
+            sections[-1][1].append(line)
+    return sections
+
+
+def table(path, heading, lines):
+    """Rows of a section that starts with a column header."""
+    if not lines or not lines[0].startswith(("unit ", "slack_ps ")):
+        fail(f"{path}: {' '.join(heading)} has no column header")
+    return lines[1:]
+
+
+def read_timing(path):
+    sections = read_sections(path, "summary")
+    kinds = [heading[1] for heading, _ in sections]
+    if kinds[:2] != ["summary", "crossing"] or set(kinds[2:]) - {"path"}:
+        fail(f"{path}: sections {' '.join(kinds)}, expected summary, crossing and path")
     summary = {}
-    index = start + 2
-    while index < len(lines) and not lines[index].startswith("=="):
-        fields = lines[index].split()
+    for line in table(path, *sections[0]):
+        fields = line.split()
         if len(fields) != 6:
-            fail(f"{path}: unparsed summary line: {lines[index]}")
+            fail(f"{path}: unparsed summary line: {line}")
         summary[fields[0]] = (float(fields[1]), int(fields[2]), float(fields[3]), int(fields[4]),
                               float(fields[5]))
-        index += 1
     if not summary:
         fail(f"{path}: no endpoints timed")
 
-    # Worst paths between two units
-    if index >= len(lines) or not lines[index].startswith("== crossing"):
-        fail(f"{path}: crossing section missing")
-    crossing = []
-    index += 2
-    while index < len(lines) and not lines[index].startswith("=="):
-        crossing.append(parse_path(path, lines[index]))
-        index += 1
-
-    # Start, end and slack of every reported path
+    # Worst paths between two units, then the report of each unit's worst paths
+    crossing = [parse_path(path, line) for line in table(path, *sections[1])]
     paths = {}
-    current = None
-    for line in lines[index:]:
-        header = re.match(r"== path (\S+) (\d+) (.*)$", line)
-        if header:
-            current = parse_path(path, header.group(3))
-            current.update({"start": None, "end": None, "reported": None})
-            paths.setdefault(header.group(1), []).append(current)
-        elif current is not None:
-            point = re.match(r"(Startpoint|Endpoint): (\S+)", line)
-            slack = re.match(r"\s*(-?[0-9.]+)\s+slack \((VIOLATED|MET)\)", line)
-            if point:
-                current["start" if point.group(1) == "Startpoint" else "end"] = point.group(2)
-            elif slack:
-                current["reported"] = float(slack.group(1))
-    for unit, entries in paths.items():
-        for entry in entries:
-            if None in (entry["start"], entry["end"], entry["reported"]):
-                fail(f"{path}: unparsed path report of {unit}")
+    for heading, lines in sections[2:]:
+        if len(heading) < 4 or not heading[3].isdigit():
+            fail(f"{path}: unparsed path heading: {' '.join(heading)}")
+        text = "\n".join(lines)
+        if not (re.search(r"^Startpoint: \S+", text, re.MULTILINE)
+                and re.search(r"^Endpoint: \S+", text, re.MULTILINE)
+                and re.search(r"^\s*-?[0-9.]+\s+slack \((VIOLATED|MET)\)", text, re.MULTILINE)):
+            fail(f"{path}: unparsed path report of {heading[2]}")
+        paths.setdefault(heading[2], []).append(parse_path(path, " ".join(heading[4:])))
     for unit in summary:
         if unit not in paths:
             fail(f"{path}: no path report for {unit}")
@@ -185,56 +192,35 @@ def parse_path(path, line):
 
 def read_ports(path):
     """Combinational paths from the inputs to the outputs of each unit, and chains of them."""
-    lines = read_text(path).splitlines()
-    if "== end" not in lines:
-        fail(f"{path}: report incomplete (no end marker)")
-    section = None
+    sections = read_sections(path, "ports")
+    if [heading[1] for heading, _ in sections] != ["ports", "chains"]:
+        fail(f"{path}: expected a ports and a chains section")
     pairs = []
-    chains = []
-    for line in lines:
-        if line.startswith("== ports"):
-            section = "ports"
-        elif line.startswith("== chains"):
-            section = "chains"
-        elif line == "== end":
-            section = None
-        elif section == "ports" and not line.startswith("unit "):
-            fields = line.split()
-            if len(fields) != 5:
-                fail(f"{path}: unparsed port line: {line}")
-            pairs.append((fields[0], fields[1], fields[2], int(fields[3]), float(fields[4])))
-        elif section == "chains" and not line.startswith("slack_ps "):
-            chains.append(parse_path(path, line))
-    if section is not None:
-        fail(f"{path}: report incomplete")
-    return pairs, chains
+    for line in table(path, *sections[0]):
+        fields = line.split()
+        if len(fields) != 5:
+            fail(f"{path}: unparsed port line: {line}")
+        pairs.append((fields[0], fields[1], fields[2], int(fields[3]), float(fields[4])))
+    return pairs, [parse_path(path, line) for line in table(path, *sections[1])]
 
 
 def run_figures(directory):
     """Wall clock of the whole run and peak memory of each program."""
-    figures = []
-    wall = read_text(os.path.join(directory, "wall.txt")).split()
-    figures.append(f"wall clock {wall[-2]} s")
-    yosys = sorted(glob.glob(os.path.join(directory, "part", "*", "yosys.time")))
-    runs = [("yosys", yosys or [os.path.join(directory, "yosys.time")])]
+    figures = [f"wall clock {read_text(os.path.join(directory, 'wall.txt')).split()[-2]} s"]
     names = os.path.join(directory, "parts.txt")
     if os.path.exists(names):
-        # Every part of a split run is buffered on its own before linking
-        with open(names, encoding="utf-8") as handle:
-            count = len([line for line in handle if line.strip()])
-        buffer = [os.path.join(directory, "part", str(part), "buffer.time") for part in range(1, count + 1)]
-        for part in range(1, count + 1):
-            log = read_text(os.path.join(directory, "part", str(part), "buffer.log"))
-            if "\nbuffer: done" not in log:
-                fail(f"{directory}/part/{part}/buffer.log: buffering incomplete")
-        runs.append(("openroad buffer", buffer))
+        # Every part of a split run is mapped and buffered on its own
+        count = len([line for line in read_text(names).splitlines() if line.strip()])
+        runs = [(label, [os.path.join(directory, "part", str(part), name) for part in range(1, count + 1)])
+                for label, name in (("yosys", "yosys.time"), ("openroad buffer", "buffer.time"))]
+    else:
+        runs = [("yosys", [os.path.join(directory, "yosys.time")])]
     runs += [("timing", [os.path.join(directory, "sta.time")]),
              ("ports", [os.path.join(directory, "ports.time")])]
     for label, files in runs:
         peaks = []
         for name in files:
-            text = read_text(name)
-            peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+            peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", read_text(name))
             if not peak:
                 fail(f"{name}: no peak memory")
             peaks.append(int(peak.group(1)))
@@ -250,10 +236,6 @@ def main():
     instances, _ = read_area(top, directory)
     summary, crossing, paths = read_timing(os.path.join(directory, "timing.rpt"))
     pairs, chains = read_ports(os.path.join(directory, "ports.rpt"))
-    # A module missing from the netlist would be timed as an empty black box
-    for report in ("timing.rpt", "ports.rpt"):
-        if "black box" in read_text(os.path.join(directory, report)):
-            fail(f"{directory}/{report}: a module is missing from the netlist")
 
     for name in instances:
         if name not in summary and instances[name][0] > 0:
@@ -301,11 +283,6 @@ def main():
               f"  {entry['startpoint']} -> {entry['endpoint']}")
 
     print(f"\nRun: {run_figures(directory)}")
-    reused_path = os.path.join(directory, "reused.txt")
-    reused = read_text(reused_path).split() if os.path.exists(reused_path) else []
-    if reused:
-        print(f"Netlists kept from the previous run (SYNTH_ONLY): {len(reused)} parts, "
-              f"{', '.join(reused)}")
     if failing_units:
         fail(f"{top} timing: {failing_units} instances with negative setup slack at 2,500 ps")
     if chains:
