@@ -1,17 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
-Lines are drawn from the units' RTL, half from control logic and half from
-data paths, by shuf with a random source made from a fixed seed. Each line
-then gets one fault from a fixed list of operators.
-
-Verification code is never offered: assertion statements, the bodies of
-`ifndef SYNTHESIS and `ifdef FORMAL blocks, elaboration checks (generate
-blocks named gen_*check), and any line whose assigned signals are read only
-there, because no test of the product can see a fault in them.
-
-A module shared by several units, such as tmk_fifo.sv, is drawn with the unit
-that SHARED or --shared gives it, and its rows run that unit's test.
+Verification code and the lines that only it reads are never offered, because
+no test of the product can see a fault in them.
 """
 import argparse
 import pathlib
