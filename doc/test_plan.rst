@@ -526,9 +526,9 @@ build. ``make coverage`` builds the harness with ``--coverage-user``, so the
 bins land in the same coverage data files as the line and branch points, and
 runs the list without the two throughput strips.
 ``tools/coverage_report.py`` reads the merged file, prints every bin with its
-count and the tests that reached it, and fails when a bin of
-``dv/coverage/cover_bins.txt`` is empty or missing, when the data holds a bin
-that the list does not name, or when any line of the file does not parse.
+count, and fails when a bin of ``dv/coverage/cover_bins.txt`` is empty or
+missing, when the data holds a bin that the list does not name, or when any
+line of the file does not parse.
 
 Bins of ``sequencing_cover`` are sampled at every completed APB read, from the
 port alone, so they are reached only when the harness reads ``STATUS`` in the

@@ -14,6 +14,15 @@ ARM_KINDS = {"if", "elsif", "else", "case"}
 RUN_RESULT = re.compile(r"^(\S+)\s+(PASS|FAIL|KNOWN ISSUE|not run)")
 
 
+def entries(path):
+    """Numbered lines of a list file, without blank lines and comments."""
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if text and not text.startswith("#"):
+                yield number, text
+
+
 def parse_points(path):
     points = []
     with open(path, encoding="utf-8", errors="replace") as handle:
@@ -51,15 +60,6 @@ def assertion_ranges(path):
     return ranges
 
 
-def entries(path):
-    """Numbered lines of a list file, without blank lines and comments."""
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if text and not text.startswith("#"):
-                yield number, text
-
-
 def read_exclusions(path):
     """Lines of the form file:first[-last] point-kind category: reason."""
     exclusions = []
@@ -81,16 +81,6 @@ def unit_of(hierarchy):
         return None
     below = parts[parts.index("u_top") + 1:]
     return "tmk_" + re.sub(r"_(left|right)$", "", below[0][2:]) if below else "tmk_top"
-
-
-def ranges_of(lines):
-    runs = []
-    for line in sorted(lines):
-        if runs and line <= runs[-1][1] + 2:
-            runs[-1][1] = line
-        else:
-            runs.append([line, line])
-    return runs
 
 
 def check_cover_points(logs, run):
@@ -142,36 +132,17 @@ def check_cover_points(logs, run):
     return all(reached for _, reached in checks) and not problems
 
 
-def read_bin_names(path):
-    names = []
-    for number, text in entries(path):
-        if not re.fullmatch(r"\w+\.\w+\.\w+", text):
-            sys.exit(f"coverage: FAIL, {path}:{number} is not covergroup.coverpoint.bin")
-        names.append(text)
-    return names
-
-
-def check_cover_bins(points, expected_path, parts):
+def check_cover_bins(points, expected_path):
     """Functional cover bins: every listed bin present and reached, and no bin that is not listed."""
     counts = defaultdict(int)
     for point in points:
         if point.get("t") == "covergroup":
             counts[point.get("h", "")] += point["count"]
-    # Tests that reached each bin, from the per-test files
-    reached_by = defaultdict(set)
-    for path in sorted(parts):
-        test = os.path.basename(path).split(".")[0]
-        with open(path, encoding="utf-8", errors="replace") as handle:
-            for text in handle:
-                if "covergroup" not in text:
-                    continue
-                match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
-                if not match:
-                    sys.exit(f"coverage: FAIL, a cover group line of {path} does not parse")
-                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-                if int(match.group(2)) > 0:
-                    reached_by[fields.get("h", "")].add(test)
-    expected = read_bin_names(expected_path)
+    expected = []
+    for number, text in entries(expected_path):
+        if not re.fullmatch(r"\w+\.\w+\.\w+", text):
+            sys.exit(f"coverage: FAIL, {expected_path}:{number} is not covergroup.coverpoint.bin")
+        expected.append(text)
     ok = bool(counts)
     print(f"\nfunctional cover bins ({len(expected)} listed in {expected_path}, {len(counts)} in the data)")
     for name in expected:
@@ -179,9 +150,7 @@ def check_cover_bins(points, expected_path, parts):
             print(f"  MISSING  {name} is not in the coverage data")
             ok = False
             continue
-        tests = sorted(reached_by[name])
-        shown = ", ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
-        print(f"  {'reached' if counts[name] else 'EMPTY  '}  {name:<50} {counts[name]:>8}  {shown}")
+        print(f"  {'reached' if counts[name] else 'EMPTY  '}  {name:<50} {counts[name]:>8}")
         ok &= counts[name] > 0
     for name in sorted(set(counts) - set(expected)):
         print(f"  UNLISTED {name} is in the data but not in {expected_path}")
@@ -191,14 +160,9 @@ def check_cover_bins(points, expected_path, parts):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", required=True)
-    parser.add_argument("--exclude", required=True)
+    for name in ("data", "exclude", "tests", "parts", "logs", "bins"):
+        parser.add_argument("--" + name, required=True)
     parser.add_argument("--limit", type=float, required=True)
-    parser.add_argument("--tests", required=True, help="output of the test runner")
-    parser.add_argument("--parts", required=True, help="folder of the per-test coverage files")
-    parser.add_argument("--logs", required=True)
-    parser.add_argument("--bins", required=True, help="functional cover bins that must be reached")
-    parser.add_argument("--uncovered", type=int, default=8, help="uncovered ranges printed per unit")
     args = parser.parse_args()
 
     for path in (args.data, args.exclude, args.tests, args.bins):
@@ -221,6 +185,9 @@ def main():
     for name in sorted(set(run) - written):
         print(f"  MISSING  no coverage file for {name}")
 
+    # verilator_coverage merges past a line that does not parse, so each test's file is read as well
+    for path in parts:
+        parse_points(path)
     exclusions = read_exclusions(args.exclude)
     asserts = {}
 
@@ -260,45 +227,30 @@ def main():
           f"{dropped['unreachable']} unreachable and {dropped['unmeasured']} without a counter in the model, "
           f"by {len(exclusions)} listed exclusions ({args.exclude})")
     print(f"\n{'unit':<12} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}  result (limit {args.limit:g}%)")
-    gaps = defaultdict(lambda: defaultdict(set))
     totals = [0, 0, 0, 0]
     for unit in UNITS + ["tmk_top"]:
-        line_keys = [key for key in lines if key[0] == unit]
-        arm_keys = [key for key in arms if key[0] == unit]
-        hit_lines = sum(1 for key in line_keys if lines[key])
-        hit_arms = sum(1 for key in arm_keys if arms[key])
-        for key in line_keys:
-            if not lines[key]:
-                gaps[unit][key[1]].add(key[2])
-        for key in arm_keys:
-            if not arms[key]:
-                gaps[unit][key[1]].add(key[2])
-        if unit == "tmk_top" and not line_keys and not arm_keys:
+        line_counts = [count for key, count in lines.items() if key[0] == unit]
+        arm_counts = [count for key, count in arms.items() if key[0] == unit]
+        if unit == "tmk_top" and not line_counts and not arm_counts:
             continue
-        if not line_keys or not arm_keys:
+        if not line_counts or not arm_counts:
             print(f"{unit:<12} MISSING, no line or branch points")
             ok = False
             continue
-        line_pct, arm_pct = 100.0 * hit_lines / len(line_keys), 100.0 * hit_arms / len(arm_keys)
+        figures = [sum(1 for count in line_counts if count), len(line_counts),
+                   sum(1 for count in arm_counts if count), len(arm_counts)]
+        line_pct, arm_pct = 100.0 * figures[0] / figures[1], 100.0 * figures[2] / figures[3]
         passed = line_pct >= args.limit and arm_pct >= args.limit
         ok &= passed
-        totals = [totals[0] + hit_lines, totals[1] + len(line_keys), totals[2] + hit_arms, totals[3] + len(arm_keys)]
-        print(f"{unit:<12} {hit_lines:>7}/{len(line_keys):<7} {line_pct:6.1f} {hit_arms:>7}/{len(arm_keys):<7} "
+        totals = [total + figure for total, figure in zip(totals, figures)]
+        print(f"{unit:<12} {figures[0]:>7}/{figures[1]:<7} {line_pct:6.1f} {figures[2]:>7}/{figures[3]:<7} "
               f"{arm_pct:6.1f}  {'PASS' if passed else 'FAIL'}")
     if totals[1] and totals[3]:
         print(f"{'all':<12} {totals[0]:>7}/{totals[1]:<7} {100.0 * totals[0] / totals[1]:6.1f} "
               f"{totals[2]:>7}/{totals[3]:<7} {100.0 * totals[2] / totals[3]:6.1f}")
 
-    print(f"\nlargest uncovered ranges per unit (uncovered lines and branch points, {args.uncovered} per unit)")
-    for unit in UNITS + ["tmk_top"]:
-        found = [(last - first + 1, path, first, last) for path, numbers in gaps[unit].items()
-                 for first, last in ranges_of(numbers)]
-        for size, path, first, last in sorted(found, key=lambda item: (-item[0], item[1], item[2]))[:args.uncovered]:
-            source = open(path, encoding="utf-8").read().splitlines()[first - 1].strip()
-            print(f"  {unit:<11} {path}:{first}-{last}  {source[:70]}")
-
     ok &= check_cover_points(args.logs, run)
-    ok &= check_cover_bins(points, args.bins, parts)
+    ok &= check_cover_bins(points, args.bins)
     print(f"\ncoverage: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 
