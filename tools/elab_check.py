@@ -6,18 +6,9 @@ import sys
 
 MEMORY_BITS_MAX = 4096
 LATCH_TYPES = {"$dlatch", "$adlatch", "$dlatchsr", "$sr"}
-REQUIRED_SECTIONS = [
-    r"Executing SLANG frontend",
-    r"Executing HIERARCHY pass",
-    r"Executing PROC pass",
-    r"Executing PROC_DLATCH pass",
-    r"Executing CHECK pass",
-    r"Executing MEMORY_COLLECT pass",
-    r"Executing JSON backend",
-    r"Executing FLATTEN pass",
-    r"Printing statistics",
-    r"^End of script",
-]
+REQUIRED_SECTIONS = [f"Executing {step}" for step in (
+    "SLANG frontend", "HIERARCHY pass", "PROC pass", "PROC_DLATCH pass", "CHECK pass", "MEMORY_COLLECT pass",
+    "JSON backend", "FLATTEN pass")] + ["Printing statistics", "^End of script"]
 
 
 def net_names(module):
@@ -108,7 +99,7 @@ def main():
                          zip(cell["connections"]["Y"], cell["connections"]["A"])
                          if source == "x" and bit in used]
                 if sinks:
-                        problems.append(f"undriven (never assigned, or only in reset) "
+                    problems.append(f"undriven (never assigned, or only in reset) "
                                     f"{module_name}: {', '.join(sinks[:8])}")
 
     print(f"elab: {len(design['modules'])} modules, {memories} inferred memories")
