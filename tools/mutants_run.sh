@@ -46,17 +46,7 @@ run_row() {
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   # Apply the fault to the copy only
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PYTHON'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(1)
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PYTHON
-  then
+  if ! python3 formal/equiv/mutate.py "$id" "$copy/$(dirname "$file")" >/dev/null; then
     echo "$id line-gone $file:$line"
     return
   fi
