@@ -3,7 +3,7 @@
 
 COVERAGE_DIR        ?= build/coverage
 COVERAGE_BIN        := $(COVERAGE_DIR)/tmk_harness
-COVERAGE_LIMIT      ?= 90
+COVERAGE_LIMIT      := 90
 COVERAGE_JOBS       ?= $(or $(TEST_JOBS),2)
 COVERAGE_BUILD_JOBS ?= $(or $(HARNESS_BUILD_JOBS),2)
 COVERAGE_EXCLUDE    := dv/coverage/exclusions.txt
@@ -17,15 +17,11 @@ COVERAGE_SKIP       ?= path_throughput_identity mesh_throughput_vertical
 COVERAGE_ONLY       := $(shell sed -e 's/\#.*//' dv/tests/list | awk 'NF >= 2 {print $$1}' \
                          | grep -vxF $(patsubst %,-e %,$(or $(COVERAGE_SKIP),-)) | paste -sd, -)
 
-# The harness build with line coverage (branch points included), the cover
-# groups of dv/harness/tmk_tb_cover.sv and no toggle coverage. The bound writer saves each test's counters at the end of the run.
-COVERAGE_VFLAGS := --cc --exe --build -j $(COVERAGE_BUILD_JOBS) --threads 1 \
-	--top-module tmk_tb --prefix Vtmk_tb \
-	--assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Irtl \
-	--coverage-line --coverage-user --output-split 4000 \
-	-CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# The harness build of make harness with line coverage (branch points
+# included), the cover groups of dv/harness/tmk_tb_cover.sv and no toggle
+# coverage. The bound writer saves each test's counters at the end of the run.
+COVERAGE_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(COVERAGE_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
+	--coverage-line --coverage-user --output-split 4000
 
 COVERAGE_SV  := dv/coverage/tmk_coverage_dump.sv
 COVERAGE_CPP := dv/coverage/tmk_coverage_dump.cpp
@@ -36,7 +32,6 @@ coverage-build: $(COVERAGE_BIN)
 
 $(COVERAGE_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) \
 		$(COVERAGE_SV) $(COVERAGE_CPP) dv/coverage/coverage.mk
-	@test -n "$(HARNESS_CPP)" || { echo "coverage: FAIL, dv/harness/harness.mk must be included first"; exit 1; }
 	@mkdir -p $(COVERAGE_DIR)
 	$(VERILATOR) $(COVERAGE_VFLAGS) --Mdir $(COVERAGE_DIR)/obj -o $(CURDIR)/$(COVERAGE_BIN) \
 		$(HARNESS_RTL) $(HARNESS_SV) $(COVERAGE_SV) \
