@@ -1,11 +1,4 @@
 # Setup timing of the synthesized netlist at the ASAP7 slow corner, run by make synth
-#
-# SYNTH_STA_MODE=paths times every endpoint and lists the worst paths per unit
-# and across units. It runs under plain sta on the buffered parts of a split
-# run, and under openroad, which buffers the netlist first, for one unit.
-# SYNTH_STA_MODE=ports (under plain sta, which keeps the hierarchy) lists the
-# combinational paths from the inputs to the outputs of every unit below the
-# top, and those that chain through more than one unit.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 set mode [expr {[info exists ::env(SYNTH_STA_MODE)] ? $::env(SYNTH_STA_MODE) : "paths"}]
@@ -54,11 +47,7 @@ proc data_pins {path_end} {
   if {[get_full_name [lindex $pins end]] ne [get_full_name [get_property $path_end endpoint]]} {
     set pins [lreverse $pins]
   }
-  set names {}
-  foreach pin $pins {
-    lappend names [get_full_name $pin]
-  }
-  set first [lsearch -exact $names $start]
+  set first [lsearch -exact [lmap pin $pins {get_full_name $pin}] $start]
   return [lrange $pins [expr {$first < 0 ? 0 : $first}] end]
 }
 
@@ -105,14 +94,15 @@ proc count_path {pairs_name key path_end} {
   }
 }
 
+# Combinational paths from the inputs to the outputs of each unit, and their
+# chains through several units, under plain sta, which keeps the hierarchy
 if {$mode eq "ports"} {
   # Units below the top, with their data inputs and outputs
   set instances {}
   foreach cell [get_cells *] {
-    if {![get_property $cell is_hierarchical]} {
-      continue
+    if {[get_property $cell is_hierarchical]} {
+      lappend instances [get_full_name $cell]
     }
-    lappend instances [get_full_name $cell]
   }
   puts "== ports $top"
   puts "unit from_bus to_bus paths unbuffered_slack_ps"

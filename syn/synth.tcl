@@ -1,8 +1,5 @@
-# Gate-level synthesis against the ASAP7 slow corner, run by make synth
-#
-# SYNTH_MODE selects what one run does: whole maps SYNTH_TOP in one run,
-# list writes the modules that a split run maps one by one, and part maps one
-# of them with the modules below it left as black boxes.
+# Gate-level synthesis against the ASAP7 slow corner, run by make synth. A
+# SYNTH_MODE of list or part lists or maps the parts of a split run.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 set mode [expr {[info exists ::env(SYNTH_MODE)] ? $::env(SYNTH_MODE) : "whole"}]
@@ -12,20 +9,9 @@ set units {tmk_regs tmk_rd tmk_mesh tmk_tcache tmk_remap tmk_lbuf tmk_cwgt tmk_v
   tmk_sel tmk_post}
 set lanes {tmk_vagg_lane tmk_hagg_lane}
 
-proc patterns {names} {
-  set result {}
-  foreach name $names {
-    lappend result "$name\$*"
-  }
-  return $result
-}
-
 source syn/libs.tcl
 
-set dont_use {}
-foreach cell $dont_use_cells {
-  lappend dont_use -dont_use $cell
-}
+set dont_use [concat {*}[lmap cell $dont_use_cells {list -dont_use $cell}]]
 
 # Cell definitions, so that checks see the pin directions of mapped cells
 foreach lib $std_libs {
@@ -38,7 +24,8 @@ yosys hierarchy -check -top $top
 
 # Modules of a split run: the top, then the units, then the lanes
 if {$mode eq "list"} {
-  yosys tee -q -o $out/parts.txt select -list-mod {*}[patterns [concat $units $lanes]]
+  yosys tee -q -o $out/parts.txt select -list-mod \
+    {*}[lmap name [concat $units $lanes] {string cat $name {$*}}]
   set handle [open $out/parts.txt]
   set names [lsearch -all -inline -not -regexp [split [read $handle] "\n"] {^$|^Warning}]
   close $handle
@@ -82,10 +69,7 @@ yosys synth -top $top -flatten -noabc
 yosys opt -purge
 
 # Technology mapping
-set liberty_args {}
-foreach lib $std_libs {
-  lappend liberty_args -liberty $lib
-}
+set liberty_args [concat {*}[lmap lib $std_libs {list -liberty $lib}]]
 # Flops named after their outputs, for readable path reports
 yosys rename -wire -suffix _reg "t:\$_*DFF*"
 yosys dfflibmap -liberty $seq_lib {*}$dont_use
@@ -106,9 +90,6 @@ yosys opt_clean -purge
 yosys check -assert
 
 # Area per module, standard cells and macros
-set stat_args {}
-foreach lib [concat $std_libs $macro_libs] {
-  lappend stat_args -liberty $lib
-}
-yosys tee -o $out/area.rpt stat {*}$stat_args
+yosys tee -o $out/area.rpt stat \
+  {*}[concat {*}[lmap lib [concat $std_libs $macro_libs] {list -liberty $lib}]]
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
