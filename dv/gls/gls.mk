@@ -25,6 +25,8 @@ GLS_X_UNKNOWN ?= tmk_[vh]agg_lane
 # Test of make netlist-test and its wall-clock limit in seconds
 GLS_TEST ?= path_16x16_d16
 GLS_WALL ?= 14400
+GLS_RUN_ARGS = --list dv/tests/list --features dv/tests/features.txt --known dv/tests/known_issues.txt \
+  --jobs 1 --wall $(GLS_WALL)
 
 GLS_X_DIR := $(GLS_DIR)/x
 GLS_TEST_DIR := $(GLS_DIR)/test
@@ -123,9 +125,8 @@ $(GLS_HARNESS_BIN): $(GLS_TEST_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNE
 	@echo "netlist-test: build $(call gls_usage,$(GLS_TEST_DIR)/build.time)"
 
 netlist-test: $(GLS_HARNESS_BIN)
-	@$(GLS_TIME) -o $(GLS_TEST_DIR)/run.time $(GLS_HARNESS_BIN) --list dv/tests/list \
-	  --features dv/tests/features.txt --known dv/tests/known_issues.txt --logs $(GLS_TEST_DIR)/logs \
-	  --jobs 1 --wall $(GLS_WALL) --only $(GLS_TEST) | tee $(GLS_TEST_DIR)/run.log; \
+	@$(GLS_TIME) -o $(GLS_TEST_DIR)/run.time $(GLS_HARNESS_BIN) $(GLS_RUN_ARGS) --logs $(GLS_TEST_DIR)/logs \
+	  --only $(GLS_TEST) | tee $(GLS_TEST_DIR)/run.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "netlist-test: FAIL $(GLS_TEST)"; exit 1; }
 	@grep -q "^top-level tests: 1 passed, 0 failed" $(GLS_TEST_DIR)/run.log \
 	  || { echo "netlist-test: FAIL $(GLS_TEST) did not pass"; exit 1; }
@@ -187,9 +188,8 @@ netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
 	  $(GLS_PARTS_MAKEFLAGS) > $(GLS_PART_DIR)/compile.log 2>&1 \
 	  || { grep -E "error" $(GLS_PART_DIR)/compile.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) C++ compile, $$(cat $(GLS_PART_DIR)/compile.usage)"; exit 1; }
-	@$(GLS_TIME) -o $(GLS_PART_DIR)/run.time nice -n 10 $(GLS_PART_DIR)/tmk_harness --list dv/tests/list \
-	  --features dv/tests/features.txt --known dv/tests/known_issues.txt --logs $(GLS_PART_DIR)/logs \
-	  --jobs 1 --wall $(GLS_WALL) --only $(subst $(gls_space),$(gls_comma),$(strip $(GLS_PARTS_TESTS))) \
+	@$(GLS_TIME) -o $(GLS_PART_DIR)/run.time nice -n 10 $(GLS_PART_DIR)/tmk_harness $(GLS_RUN_ARGS) \
+	  --logs $(GLS_PART_DIR)/logs --only $(subst $(gls_space),$(gls_comma),$(strip $(GLS_PARTS_TESTS))) \
 	  > $(GLS_PART_DIR)/run.log 2>&1; \
 	  status=$$?; cat $(GLS_PART_DIR)/run.log; [ $$status -eq 0 ] \
 	  && grep -q "^top-level tests: $(words $(GLS_PARTS_TESTS)) passed, 0 failed" $(GLS_PART_DIR)/run.log \
