@@ -116,7 +116,7 @@ def read_area(top, directory):
 
 def read_sections(path, first):
     """Sections of a report of syn/sta.tcl, from the first one named first to the
-    end marker, each as its heading words and the lines below the column header."""
+    end marker, each as its heading words and its lines."""
     text = read_text(path)
     # A module missing from the netlist would be timed as an empty black box
     if "black box" in text:
