@@ -1,38 +1,22 @@
 # Setup timing of the synthesized netlist at the ASAP7 slow corner, run by make synth
-#
-# SYNTH_STA_MODE=paths times every endpoint and lists the worst paths per unit
-# and across units. It runs under plain sta on the buffered parts of a split
-# run, and under openroad, which buffers the netlist first, for one unit.
-# SYNTH_STA_MODE=ports (under plain sta, which keeps the hierarchy) lists the
-# combinational paths from the inputs to the outputs of every unit below the
-# top, and those that chain through more than one unit.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
-set lib_dir $::env(SYNTH_LIB_DIR)
 set mode [expr {[info exists ::env(SYNTH_STA_MODE)] ? $::env(SYNTH_STA_MODE) : "paths"}]
 set paths_per_unit 4
 set cross_paths 12
 set through_paths 2000
 
-foreach group {AO INVBUF OA SIMPLE} {
-  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz] {
-    read_liberty $lib
-  }
-}
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-foreach macro $::env(SYNTH_FAKERAMS) {
-  read_liberty $lib_dir/$macro.lib
+source syn/libs.tcl
+foreach lib [concat $std_libs $macro_libs] {
+  read_liberty $lib
 }
 
 # Under openroad the netlist is first buffered and sized without placement,
 # which plain OpenSTA cannot do
 set repair [expr {[llength [info commands repair_design]] > 0}]
 if {$repair} {
-  set lef_dir [file join [file dirname $lib_dir] .. lef]
-  read_lef $lef_dir/asap7_tech_1x_201209.lef
-  read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-  foreach macro $::env(SYNTH_FAKERAMS) {
-    read_lef $lef_dir/$macro.lef
+  foreach lef $lefs {
+    read_lef $lef
   }
 }
 read_verilog $out/netlist.v
@@ -63,11 +47,7 @@ proc data_pins {path_end} {
   if {[get_full_name [lindex $pins end]] ne [get_full_name [get_property $path_end endpoint]]} {
     set pins [lreverse $pins]
   }
-  set names {}
-  foreach pin $pins {
-    lappend names [get_full_name $pin]
-  }
-  set first [lsearch -exact $names $start]
+  set first [lsearch -exact [lmap pin $pins {get_full_name $pin}] $start]
   return [lrange $pins [expr {$first < 0 ? 0 : $first}] end]
 }
 
@@ -114,14 +94,15 @@ proc count_path {pairs_name key path_end} {
   }
 }
 
+# Combinational paths from the inputs to the outputs of each unit, and their
+# chains through several units, under plain sta, which keeps the hierarchy
 if {$mode eq "ports"} {
   # Units below the top, with their data inputs and outputs
   set instances {}
   foreach cell [get_cells *] {
-    if {![get_property $cell is_hierarchical]} {
-      continue
+    if {[get_property $cell is_hierarchical]} {
+      lappend instances [get_full_name $cell]
     }
-    lappend instances [get_full_name $cell]
   }
   puts "== ports $top"
   puts "unit from_bus to_bus paths unbuffered_slack_ps"
@@ -186,12 +167,9 @@ if {$mode eq "ports"} {
 }
 
 # ABC buffers long nets as chains, so its buffers are replaced by trees
-if {$repair && $::env(SYNTH_REPAIR_ARGS) ne "none"} {
+if {$repair} {
   remove_buffers
-  if {$::env(SYNTH_MAX_FANOUT) ne ""} {
-    set_max_fanout $::env(SYNTH_MAX_FANOUT) [current_design]
-  }
-  repair_design {*}$::env(SYNTH_REPAIR_ARGS)
+  repair_design -pre_placement
 }
 
 # Worst path to every endpoint, filed under the unit that holds the endpoint

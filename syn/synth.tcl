@@ -1,12 +1,7 @@
-# Gate-level synthesis against the ASAP7 slow corner, run by make synth
-#
-# SYNTH_MODE selects what one run does: whole maps SYNTH_TOP in one run,
-# list writes the modules that a split run maps one by one, and part maps one
-# of them with the modules below it left as black boxes.
+# Gate-level synthesis against the ASAP7 slow corner, run by make synth. A
+# SYNTH_MODE of list or part lists or maps the parts of a split run.
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
-set lib_dir $::env(SYNTH_LIB_DIR)
-set fakerams $::env(SYNTH_FAKERAMS)
 set mode [expr {[info exists ::env(SYNTH_MODE)] ? $::env(SYNTH_MODE) : "whole"}]
 
 # Unit boundaries, and the aggregation lanes, stay for per-unit figures
@@ -14,32 +9,12 @@ set units {tmk_regs tmk_rd tmk_mesh tmk_tcache tmk_remap tmk_lbuf tmk_cwgt tmk_v
   tmk_sel tmk_post}
 set lanes {tmk_vagg_lane tmk_hagg_lane}
 
-proc patterns {names} {
-  set result {}
-  foreach name $names {
-    lappend result "$name\$*"
-  }
-  return $result
-}
+source syn/libs.tcl
 
-set cell_libs {}
-foreach group {AO INVBUF OA SIMPLE} {
-  lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
-}
-set seq_lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-set macro_libs {}
-foreach macro $fakerams {
-  lappend macro_libs $lib_dir/$macro.lib
-}
-
-# Cells the ASAP7 platform keeps out of its own flow
-set dont_use {}
-foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
-  lappend dont_use -dont_use $cell
-}
+set dont_use [concat {*}[lmap cell $dont_use_cells {list -dont_use $cell}]]
 
 # Cell definitions, so that checks see the pin directions of mapped cells
-foreach lib [concat $cell_libs [list $seq_lib]] {
+foreach lib $std_libs {
   yosys read_liberty -lib $lib
 }
 
@@ -51,7 +26,8 @@ yosys hierarchy -check -top $top
 
 # Modules of a split run: the top, then the units, then the lanes
 if {$mode eq "list"} {
-  yosys tee -q -o $out/parts.txt select -list-mod {*}[patterns [concat $units $lanes]]
+  yosys tee -q -o $out/parts.txt select -list-mod \
+    {*}[lmap name [concat $units $lanes] {string cat $name {$*}}]
   set handle [open $out/parts.txt]
   set names [lsearch -all -inline -not -regexp [split [read $handle] "\n"] {^$|^Warning}]
   close $handle
@@ -95,10 +71,7 @@ yosys synth -top $top -flatten -noabc
 yosys opt -purge
 
 # Technology mapping
-set liberty_args {}
-foreach lib [concat $cell_libs [list $seq_lib]] {
-  lappend liberty_args -liberty $lib
-}
+set liberty_args [concat {*}[lmap lib $std_libs {list -liberty $lib}]]
 # Flops named after their outputs, for readable path reports
 yosys rename -wire -suffix _reg "t:\$_*DFF*"
 yosys dfflibmap -liberty $seq_lib {*}$dont_use
@@ -119,9 +92,6 @@ yosys opt_clean -purge
 yosys check -assert
 
 # Area per module, standard cells and macros
-set stat_args {}
-foreach lib [concat $cell_libs [list $seq_lib] $macro_libs] {
-  lappend stat_args -liberty $lib
-}
-yosys tee -o $out/area.rpt stat {*}$stat_args
+yosys tee -o $out/area.rpt stat \
+  {*}[concat {*}[lmap lib [concat $std_libs $macro_libs] {list -liberty $lib}]]
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
