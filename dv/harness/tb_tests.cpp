@@ -473,14 +473,21 @@ Plan Test::make_plan(int index) {
     c.median_enable = draw.range(0, 1);
     c.refine_enable = draw.range(0, 1);
     c.conf_gain = static_cast<uint32_t>(draw.range(0, 7));
+    // The margin floor is drawn last, so every earlier draw of a seed is the
+    // same as before it existed. A floor above 64 invalidates most pixels,
+    // so three draws in ten take 0, five take 1 to 64 and two take 65 to 255.
+    int64_t floor_pick = draw.range(0, 9);
+    c.margin_floor = floor_pick < 3   ? 0
+                     : floor_pick < 8 ? static_cast<uint32_t>(draw.range(1, 64))
+                                      : static_cast<uint32_t>(draw.range(65, 255));
   }
   place(plan);
   if (o_.randomize) {
     const tmk::Config& c = plan.config;
-    std::printf("frame %d drawn: %s, outside %u, census %u points, shift %u, uniqueness %u, lr %d/%u, median %d, "
-                "refine %d, gain %u\n",
+    std::printf("frame %d drawn: %s, outside %u, census %u points, shift %u, uniqueness ratio %u floor %u, lr %d/%u, "
+                "median %d, refine %d, gain %u\n",
                 index, describe(plan).c_str(), c.outside_policy, c.census_count, c.weight_shift, c.uniqueness,
-                c.lr_enable, c.lr_threshold, c.median_enable, c.refine_enable, c.conf_gain);
+                c.margin_floor, c.lr_enable, c.lr_threshold, c.median_enable, c.refine_enable, c.conf_gain);
   }
   return plan;
 }
