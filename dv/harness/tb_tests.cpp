@@ -994,9 +994,11 @@ uint64_t Test::compare(const Plan& plan, const tmk::FrameResult& model, std::vec
       }
       if (mismatches < 8) {
         env_.failures.fail(env_.cycle(),
-                           format("MISMATCH pixel (%d, %d) of %s: expected disparity 0x%04x confidence %u, got 0x%04x and %u", x,
-                                  y, describe(plan).c_str(), model.disparity[i], model.output_confidence[i],
-                                  disparity[i], confidence[i]));
+                           format("MISMATCH pixel (%d, %d) of %s: expected disparity 0x%04x confidence %u, got 0x%04x and "
+                                  "%u (model: uniqueness fail %u, margin fail %u, Wt %u)",
+                                  x, y, describe(plan).c_str(), model.disparity[i], model.output_confidence[i],
+                                  disparity[i], confidence[i], model.unique_fail[i], model.margin_fail[i],
+                                  model.total_weight[i]));
       }
       if (first.size() < 3) {
         first.push_back({x, y});
@@ -1034,9 +1036,11 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
                 model.right_invalid[i]);
     uint32_t right_code = x - d1 >= 0 ? model.right_code[model.index(x - d1, y)] : 0;
     std::printf("       census: left 0x%06x, right at x-d1 0x%06x\n", model.left_code[i], right_code);
-    std::printf("       winner d1 %d, C1 %llu, C2 %llu (exists %u), uniqueness fail %u\n", d1,
-                static_cast<unsigned long long>(model.best_cost[i]), static_cast<unsigned long long>(model.second_cost[i]),
-                model.second_exists[i], model.unique_fail[i]);
+    std::printf("       winner d1 %d, C1 %llu, C2 %llu (exists %u), uniqueness fail %u at ratio %u, margin fail %u at "
+                "floor %u with Wt %u\n",
+                d1, static_cast<unsigned long long>(model.best_cost[i]),
+                static_cast<unsigned long long>(model.second_cost[i]), model.second_exists[i], model.unique_fail[i],
+                c.uniqueness, model.margin_fail[i], c.margin_floor, model.total_weight[i]);
     std::printf("       refined %u (C(d1-1) %llu, C(d1+1) %llu) -> 0x%04x, confidence %u\n", model.refined[i],
                 static_cast<unsigned long long>(model.cost_minus[i]), static_cast<unsigned long long>(model.cost_plus[i]),
                 model.refined_disparity[i], model.confidence[i]);
@@ -1053,11 +1057,13 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
       stage = format("confidence only: C1 %llu C2 %llu gain %u", static_cast<unsigned long long>(model.best_cost[i]),
                      static_cast<unsigned long long>(model.second_cost[i]), c.conf_gain);
     } else if (got == tmk::kInvalidDisparity) {
-      stage = "the block marked a pixel invalid that the model keeps: validity (uniqueness, outside flags, left-right)";
+      stage = "the block marked a pixel invalid that the model keeps: validity (uniqueness, margin, outside flags, "
+              "left-right)";
     } else if (model.disparity[i] == tmk::kInvalidDisparity) {
-      stage = format("the block kept a pixel that the model marks invalid (uniqueness %u, IL %u, IR %u, left-right %u)",
-                     model.unique_fail[i], model.left_invalid[i], right_x >= 0 ? model.right_invalid[model.index(right_x, y)] : 0,
-                     model.lr_fail[i]);
+      stage = format("the block kept a pixel that the model marks invalid (uniqueness %u, margin %u, IL %u, IR %u, "
+                     "left-right %u)",
+                     model.unique_fail[i], model.margin_fail[i], model.left_invalid[i],
+                     right_x >= 0 ? model.right_invalid[model.index(right_x, y)] : 0, model.lr_fail[i]);
     } else if (got == model.pre_median[i]) {
       stage = "the block wrote the pre-median value: median";
     } else if (std::abs(static_cast<int>(got) - 16 * d1) <= 8) {
