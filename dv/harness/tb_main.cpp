@@ -34,7 +34,7 @@ void usage() {
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
-      "  --expect-gray --expect-unique ties|ratio[,...]\n"
+      "  --expect-gray --expect-unique ties|ratio|margin[,...]\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
       "  /ar /r /b /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
 }
@@ -128,13 +128,13 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
     } else if (a == "--expect-unique") {
       std::vector<std::string> kinds = split_commas(value());
       for (const std::string& kind : kinds) {
-        if (kind != "ties" && kind != "ratio") {
-          std::printf("--expect-unique takes ties or ratio, not %s\n", kind.c_str());
+        if (kind != "ties" && kind != "ratio" && kind != "margin") {
+          std::printf("--expect-unique takes ties, ratio or margin, not %s\n", kind.c_str());
           return false;
         }
       }
       if (kinds.empty()) {
-        std::printf("--expect-unique needs ties or ratio\n");
+        std::printf("--expect-unique needs ties, ratio or margin\n");
         return false;
       }
       o.expect_unique.insert(o.expect_unique.end(), kinds.begin(), kinds.end());

@@ -690,11 +690,17 @@ void Test::check_invalid_row(const Plan& plan) {
 // The outcome of a uniform gray frame, worked out from the specification's
 // algorithm and read from memory, independent of the model. Every census code
 // is 0 and every weight is w0 = weight(0), so the only nonzero costs are the
-// N of columns c < d whose match lies left of column 0. H(0) = 0 gives d1 = 0,
-// and C2 = H(2) = N w0^2 rows(y) |{c in the window of x : c < 2}|, which is 0
-// only from x = 17 on (or when w0 is 0). With the uniqueness test on, those
-// pixels tie at 0 and are invalid. Pixels with x from 2 to 16 pass with
-// confidence 255, the others have confidence 0.
+// N of columns c < d whose match lies left of column 0. With K = N w0^2 rows(y)
+// and lo = max(0, x - 15), the first column of the window, H(d) is
+// K max(0, d - lo), so d1 = 0, C1 = 0 and C2 = H(2) = K m with m = max(0, 2 - lo),
+// which is 2K up to x = 15, K at x = 16 and 0 from x = 17 on (or when w0 is 0).
+// The total weight is Wt = w0^2 rows(y) cols(x), so the margin test fails when
+// 512 N m < f cols(x), where cols(x) is the number of window columns inside
+// the frame. At any floor above 0 it fails on the ties from x = 17 on, and a
+// large floor at a small N also fails some pixels with x from 2 to 16. A valid
+// pixel with C2 above 0 has confidence 255, every other pixel 0. Neither the
+// left-right check (every dR is 0), the median nor refinement (d1 = 0) changes
+// this outcome.
 void Test::check_gray(const Plan& plan) {
   const tmk::Config& c = plan.config;
   const tmk::StereoFrame& f = plan.frame;
@@ -715,88 +721,125 @@ void Test::check_gray(const Plan& plan) {
   }
   bool with_confidence = o_.compare == "all";
   bool zero_weight = c.weight_table[0] == 0;
+  int64_t radius = tmk::kWindowRadius;
+  int64_t last_column = static_cast<int64_t>(c.width) - 1;
   uint32_t invalid = 0;
+  uint32_t margin_only = 0;
   uint32_t valid = 0;
   uint32_t wrong = 0;
   for (uint32_t y = 0; y < c.height; ++y) {
     for (uint32_t x = 0; x < c.width; ++x) {
+      int64_t column = x;
+      int64_t first = std::max<int64_t>(0, column - radius);
+      int64_t columns = std::min(last_column, column + radius) - first + 1;
+      int64_t left_columns = std::max<int64_t>(0, 2 - first);
       bool second = x >= 2;
-      bool second_zero = zero_weight || x >= 2 + tmk::kWindowRadius;
-      bool fails = c.uniqueness != 0 && second && second_zero;
+      bool second_zero = zero_weight || left_columns == 0;
+      bool ratio_fails = c.uniqueness != 0 && second && second_zero;
+      bool margin_fails =
+          second && !zero_weight && 512 * int64_t{c.census_count} * left_columns < int64_t{c.margin_floor} * columns;
+      bool fails = ratio_fails || margin_fails;
       uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
       uint8_t expected_confidence = !fails && second && !second_zero ? 255 : 0;
       uint16_t disparity = written_disparity(env_.memory, c, x, y);
       uint8_t confidence = written_confidence(env_.memory, c, x, y);
       if (disparity == expected && (!with_confidence || confidence == expected_confidence)) {
         ++(fails ? invalid : valid);
+        margin_only += margin_fails && !ratio_fails;
         continue;
       }
       if (wrong < 8) {
-        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame at uniqueness %u gives "
-                                                "0x%04x with confidence %u, got 0x%04x and %u",
-                                                x, y, describe(plan).c_str(), c.uniqueness, expected,
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame at uniqueness ratio %u "
+                                                "floor %u gives 0x%04x with confidence %u, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), c.uniqueness, c.margin_floor, expected,
                                                 expected_confidence, disparity, confidence));
       }
       ++wrong;
     }
   }
   ++gray_frames_checked_;
-  std::printf("RESULT gray frame at uniqueness %u: %u pixels invalid and %u valid at disparity 0 as the algorithm gives, "
-              "%u differ%s\n",
-              c.uniqueness, invalid, valid, wrong, with_confidence ? ", confidences compared too" : "");
+  std::printf("RESULT gray frame at uniqueness ratio %u floor %u: %u pixels invalid (%u by the margin test alone) and "
+              "%u valid at disparity 0 as the algorithm gives, %u differ%s\n",
+              c.uniqueness, c.margin_floor, invalid, margin_only, valid, wrong,
+              with_confidence ? ", confidences compared too" : "");
   if (wrong) {
     env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
   }
 }
 
-// The uniqueness test recomputed from the model's C1 and C2. A failing pixel
-// is invalid in memory whatever the rest of the configuration does. The frame
-// must also contain what --expect-unique names, or the rule was not exercised.
+// The uniqueness test and the margin test recomputed from the model's C1, C2
+// and Wt. The model keeps them apart (unique_fail is the ratio rule alone), so
+// each is compared with its own rule. A pixel that fails either is invalid in
+// memory whatever the rest of the configuration does. The frame must also
+// contain what --expect-unique names, or the rule was not exercised.
 void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
   const tmk::Config& c = plan.config;
-  if (c.uniqueness == 0) {
-    env_.failures.fail(env_.cycle(), "--expect-unique needs UNIQUENESS above 0");
+  bool needs_ratio = false;
+  bool needs_floor = false;
+  for (const std::string& kind : o_.expect_unique) {
+    needs_ratio |= kind == "ties" || kind == "ratio";
+    needs_floor |= kind == "margin";
+  }
+  if ((needs_ratio && c.uniqueness == 0) || (needs_floor && c.margin_floor == 0)) {
+    env_.failures.fail(env_.cycle(), format("--expect-unique needs UNIQUENESS RATIO above 0 for ties and ratio and FLOOR "
+                                            "above 0 for margin, the frame has ratio %u and floor %u",
+                                            c.uniqueness, c.margin_floor));
     return;
   }
-  uint64_t ratio = c.uniqueness;
+  int64_t ratio = c.uniqueness;
+  int64_t floor_value = c.margin_floor;
   bool with_confidence = o_.compare == "all";
   uint32_t ties = 0;
   uint32_t zero_ties = 0;
   uint32_t other_fails = 0;
   uint32_t passes = 0;
   uint32_t boundary = 0;
+  uint32_t margin_failed = 0;
+  uint32_t margin_only = 0;
+  uint32_t both_pass = 0;
+  uint32_t margin_boundary = 0;
   uint32_t off_rule = 0;
   uint32_t kept = 0;
   for (uint32_t y = 0; y < c.height; ++y) {
     for (uint32_t x = 0; x < c.width; ++x) {
       size_t i = model.index(static_cast<int>(x), static_cast<int>(y));
-      uint64_t c1 = model.best_cost[i];
-      uint64_t c2 = model.second_cost[i];
+      int64_t c1 = static_cast<int64_t>(model.best_cost[i]);
+      int64_t c2 = static_cast<int64_t>(model.second_cost[i]);
+      int64_t total = model.total_weight[i];
       bool exists = model.second_exists[i] != 0;
-      bool fails = exists && 256 * c1 >= (256 - ratio) * c2;
-      if (fails != (model.unique_fail[i] != 0)) {
+      bool ratio_fails = ratio != 0 && exists && 256 * c1 >= (256 - ratio) * c2;
+      bool margin_fail = exists && 512 * (c2 - c1) < floor_value * total;
+      if (ratio_fails != (model.unique_fail[i] != 0) || margin_fail != (model.margin_fail[i] != 0)) {
         if (off_rule < 8) {
-          env_.failures.fail(env_.cycle(), format("MODEL pixel (%u, %u) of %s: C1 %llu, C2 %llu (exists %d) at ratio %llu "
-                                                  "fail the test by the specification %d, by the model %u",
-                                                  x, y, describe(plan).c_str(), static_cast<unsigned long long>(c1),
-                                                  static_cast<unsigned long long>(c2), exists,
-                                                  static_cast<unsigned long long>(ratio), fails, model.unique_fail[i]));
+          env_.failures.fail(env_.cycle(), format("MODEL pixel (%u, %u) of %s: C1 %lld, C2 %lld (exists %d), Wt %lld at "
+                                                  "ratio %lld floor %lld fail the uniqueness test by the specification "
+                                                  "%d, by the model %u, and the margin test by the specification %d, by "
+                                                  "the model %u",
+                                                  x, y, describe(plan).c_str(), static_cast<long long>(c1),
+                                                  static_cast<long long>(c2), exists, static_cast<long long>(total),
+                                                  static_cast<long long>(ratio), static_cast<long long>(floor_value),
+                                                  ratio_fails, model.unique_fail[i], margin_fail, model.margin_fail[i]));
         }
         ++off_rule;
       }
       if (!exists) {
         continue;
       }
-      boundary += 256 * c1 == (256 - ratio) * c2;
-      if (!fails) {
-        ++passes;
-        continue;
-      }
-      if (c1 == c2) {
+      boundary += ratio != 0 && 256 * c1 == (256 - ratio) * c2;
+      margin_boundary += floor_value != 0 && 512 * (c2 - c1) == floor_value * total;
+      margin_failed += margin_fail;
+      margin_only += margin_fail && !ratio_fails;
+      both_pass += !margin_fail && !ratio_fails;
+      if (ratio_fails && c1 == c2) {
         ++ties;
         zero_ties += c1 == 0;
-      } else {
+      } else if (ratio_fails) {
         ++other_fails;
+      } else {
+        ++passes;
+      }
+      if (!ratio_fails && !margin_fail) {
+        continue;
       }
       uint16_t disparity = written_disparity(env_.memory, c, x, y);
       uint8_t confidence = written_confidence(env_.memory, c, x, y);
@@ -804,25 +847,36 @@ void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
         continue;
       }
       if (kept < 8) {
-        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s fails the uniqueness test (C1 %llu, C2 %llu, "
-                                                "ratio %llu) and must be invalid with confidence 0, got 0x%04x and %u",
-                                                x, y, describe(plan).c_str(), static_cast<unsigned long long>(c1),
-                                                static_cast<unsigned long long>(c2),
-                                                static_cast<unsigned long long>(ratio), disparity, confidence));
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s fails the %s (C1 %lld, C2 %lld, Wt %lld, "
+                                                "ratio %lld, floor %lld) and must be invalid with confidence 0, got "
+                                                "0x%04x and %u",
+                                                x, y, describe(plan).c_str(),
+                                                ratio_fails && margin_fail ? "uniqueness and the margin test"
+                                                : ratio_fails              ? "uniqueness test"
+                                                                           : "margin test",
+                                                static_cast<long long>(c1), static_cast<long long>(c2),
+                                                static_cast<long long>(total), static_cast<long long>(ratio),
+                                                static_cast<long long>(floor_value), disparity, confidence));
       }
       ++kept;
     }
   }
   ++uniqueness_frames_checked_;
-  std::printf("RESULT uniqueness at ratio %llu: %u ties failed (%u at cost 0), %u pixels with C1 < C2 failed, %u passed, "
-              "%u on the boundary 256 C1 = (256 - r) C2; %u failing pixels not invalid in memory, %u model outcomes off "
-              "the rule\n",
-              static_cast<unsigned long long>(ratio), ties, zero_ties, other_fails, passes, boundary, kept, off_rule);
+  std::printf("RESULT uniqueness at ratio %lld: %u ties failed (%u at cost 0), %u pixels with C1 < C2 failed, %u passed, "
+              "%u on the boundary 256 C1 = (256 - r) C2\n",
+              static_cast<long long>(ratio), ties, zero_ties, other_fails, passes, boundary);
+  std::printf("RESULT margin at floor %lld: %u pixels failed, %u of them passing the ratio test, %u passed both tests, "
+              "%u on the boundary 512 (C2 - C1) = f Wt; %u failing pixels not invalid in memory, %u model outcomes off "
+              "the rules\n",
+              static_cast<long long>(floor_value), margin_failed, margin_only, both_pass, margin_boundary, kept, off_rule);
   if (kept) {
-    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels fail the uniqueness test but are not invalid", kept));
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels fail the uniqueness or the margin test but are not "
+                                            "invalid",
+                                            kept));
   }
   if (off_rule) {
-    env_.failures.fail(env_.cycle(), format("MODEL %u uniqueness outcomes of the model differ from the specification's rule",
+    env_.failures.fail(env_.cycle(), format("MODEL %u uniqueness or margin outcomes of the model differ from the "
+                                            "specification's rules",
                                             off_rule));
   }
   for (const std::string& kind : o_.expect_unique) {
@@ -834,6 +888,11 @@ void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
       expect(other_fails > 0 && passes > 0,
              format("--expect-unique ratio: %u pixels with C1 < C2 failed and %u passed, and both must be above 0",
                     other_fails, passes));
+    } else if (kind == "margin") {
+      expect(margin_only > 0 && both_pass > 0,
+             format("--expect-unique margin: %u pixels passed the ratio test and failed the margin test, %u passed "
+                    "both, and both must be above 0",
+                    margin_only, both_pass));
     }
   }
 }

@@ -39,7 +39,7 @@ struct Options {
   int expect_invalid_row = -1;
   // The specification's outcome of a uniform gray frame, read from memory
   bool expect_gray = false;
-  // What each frame must show of the uniqueness test: ties, ratio
+  // What each frame must show of the uniqueness and margin tests: ties, ratio, margin
   std::vector<std::string> expect_unique;
   // Rounds of the held-abort scenario, comma-separated
   std::string aborts;
