@@ -54,6 +54,7 @@ struct FrameFacts {
   bool outside = false;
   bool outside_invalid = false;
   bool unique_tie_fail = false;
+  bool margin_fail_ratio_pass = false;
 };
 
 class Env {

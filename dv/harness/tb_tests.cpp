@@ -972,10 +972,11 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (env_.failures.count() == failures_before && o_.compare != "none") {
     FrameFacts facts = frame_facts(plan.config, model);
     std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
-                "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d\n",
+                "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d, margin failed where the ratio "
+                "passed %d\n",
                 facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
                 facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate",
-                facts.unique_tie_fail);
+                facts.unique_tie_fail, facts.margin_fail_ratio_pass);
     env_.cover_frame(facts);
   }
 }
@@ -1007,6 +1008,8 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
     facts.outside |= model.left_outside[i] || model.right_outside[i];
     facts.unique_tie_fail |= c.uniqueness != 0 && model.second_exists[i] && model.unique_fail[i] &&
                              model.best_cost[i] == model.second_cost[i];
+    facts.margin_fail_ratio_pass |=
+        c.uniqueness != 0 && model.second_exists[i] && model.margin_fail[i] && !model.unique_fail[i];
   }
 
   // Uniform when every rectified sample equals the first

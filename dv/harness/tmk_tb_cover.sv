@@ -109,6 +109,7 @@ module tmk_tb_cover
   logic outside_seen;
   logic outside_invalid;
   logic unique_tie;
+  logic margin_only;
   logic after_read_error;
   logic after_write_error;
   logic after_reset;
@@ -128,6 +129,7 @@ module tmk_tb_cover
     outside_policy: coverpoint outside_invalid {bins replicate = {0}; bins invalid = {1};}
     outside_by_policy: cross outside, outside_policy;
     uniqueness_tie: coverpoint unique_tie {bins failed = {1};}
+    margin_over_ratio: coverpoint margin_only {bins failed = {1};}
     read_error_recovery: coverpoint after_read_error {bins seen = {1};}
     write_error_recovery: coverpoint after_write_error {bins seen = {1};}
     reset_recovery: coverpoint after_reset {bins seen = {1};}
@@ -137,10 +139,10 @@ module tmk_tb_cover
 
   export "DPI-C" function tmk_cover_frame;
 
-  function automatic void tmk_cover_frame(input int frame_levels, input int lr, input int median,
-                                          input int refine_low, input int refine_high,
-                                          input int left_edge, input int gray, input int outside,
-                                          input int outside_policy, input int tie_fail);
+  function automatic void tmk_cover_frame(
+      input int frame_levels, input int lr, input int median, input int refine_low,
+      input int refine_high, input int left_edge, input int gray, input int outside,
+      input int outside_policy, input int tie_fail, input int margin_fail);
     levels            = frame_levels;
     lr_on             = lr != 0;
     median_on         = median != 0;
@@ -151,6 +153,7 @@ module tmk_tb_cover
     outside_seen      = outside != 0;
     outside_invalid   = outside_policy != 0;
     unique_tie        = tie_fail != 0;
+    margin_only       = margin_fail != 0;
     after_read_error  = read_errors != read_errors_before;
     after_write_error = write_errors != write_errors_before;
     after_reset       = mid_frame_resets != mid_frame_resets_before;
