@@ -24,7 +24,8 @@ Running the tests
 ``make test-top`` builds the harness once into ``build/harness`` and runs
 ``dv/tests/list``. Each line names a test, the features it needs and its
 options. A test that needs a feature missing from ``dv/tests/features.txt`` is
-reported as not run, never as a pass. A test listed in
+reported as not run, never as a pass, and fails the list run, because a check
+that cannot run has checked nothing. A test listed in
 ``dv/tests/known_issues.txt`` still runs and is reported, but its failure does
 not fail the target. The log of each test is in ``build/harness/logs``.
 ``make full-frame`` runs one 1280 by 800 frame outside CI.

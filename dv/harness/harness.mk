@@ -39,8 +39,8 @@ $(HARNESS_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) 
 		$(HARNESS_RTL) $(HARNESS_SV) \
 		$(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP))
 
-# Runs dv/tests/list. Known issues are reported and do not fail the target,
-# tests whose feature is not built are reported as not run.
+# Runs dv/tests/list. Known issues are reported and do not fail the target.
+# Tests whose feature is not built are reported as not run and fail it.
 test-top: $(HARNESS_BIN)
 	$(HARNESS_BIN) --list dv/tests/list --features dv/tests/features.txt \
 		--known dv/tests/known_issues.txt --logs $(HARNESS_DIR)/logs \

@@ -347,12 +347,16 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
   }
   std::printf("top-level tests: %d passed, %d failed, %d known issues, %d not run (feature not built)\n", passed, failed,
               known_failed, not_run);
-  // A list that runs nothing has checked nothing
+  // A list that runs nothing has checked nothing, and a test that could not
+  // run has checked nothing either
   if (passed + failed + known_failed == 0) {
     std::printf("FAIL: no test of the list ran\n");
     return 1;
   }
-  return (failed == 0 && list_ok) ? 0 : 1;
+  if (not_run) {
+    std::printf("FAIL: %d tests not run because a feature they need is not built\n", not_run);
+  }
+  return (failed == 0 && not_run == 0 && list_ok) ? 0 : 1;
 }
 
 }  // namespace
