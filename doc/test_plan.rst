@@ -67,7 +67,7 @@ One test can be run by hand, for example::
    * - ``--limit``, ``--accuracy``, ``--refine-check``
      - Throughput limit in cycles per pixel, the accuracy target, the refinement target
    * - ``--expect-invalid-row``, ``--expect-gray``, ``--expect-unique``
-     - Checks of the output against the specification beside the model comparison (see `Uniqueness checks`_ for the last two)
+     - Checks of the output against the specification beside the model comparison (see `Uniqueness and margin checks`_ for the last two)
    * - ``--aborts``
      - The rounds of the ``held-abort`` scenario (see `Aborts with held reads`_)
    * - ``--seed``, ``--timeout``
@@ -157,10 +157,13 @@ Checks in every test
      - every good frame
 
 On a pixel mismatch the harness prints the first eight pixels with the
-configuration, seed, expected and actual values. For the first three it adds
-the model's intermediate values at that pixel (rectified values, census codes,
-``d1``, ``C1``, ``C2``, the right disparity, the pre-median value and the sums
-at both winners) and a guess of the stage that differs.
+configuration, seed, expected and actual values, and the model's outcome of
+the uniqueness test and of the margin test with the pixel's total weight
+``Wt``. For the first three it adds the model's intermediate values at that
+pixel (rectified values, census codes, ``d1``, ``C1``, ``C2``, both test
+outcomes with the ratio, the floor and ``Wt``, the right disparity, the
+pre-median value and the sums at both winners) and a guess of the stage that
+differs.
 
 Targets
 =======
@@ -512,33 +515,49 @@ Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
 
-Uniqueness checks
-=================
+Uniqueness and margin checks
+============================
 
-Two options check the uniqueness test beyond the model comparison, so that a
-test of the rule cannot pass on a frame where the rule never acts.
+Two options check the uniqueness and margin tests beyond the model comparison,
+so that a test of a rule cannot pass on a frame where the rule never acts.
 
 ``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
 requires the outcome that the specification's algorithm gives for it, worked
-out in the harness without the model. Every census code is 0, so a cost is
-0 unless its match lies left of column 0, where it is ``N``. ``H(0)`` is 0, so
-``d1 = 0``, and ``C2`` is ``H(2)``, which is 0 only from ``x = 17`` on, because
-the window of a pixel with a smaller ``x`` holds column 0 or 1. With
-``UNIQUENESS`` above 0 the pixels with ``x >= 17`` tie at 0 and are invalid,
-and every other pixel is valid at disparity 0. With ``UNIQUENESS`` at 0 every
-pixel is valid at disparity 0. Under ``--compare all`` the confidence must be
-255 for ``x`` from 2 to 16 and 0 elsewhere. The check fails when a rendered
-source plane is not uniform or a mesh is not the identity.
+out in the harness without the model. Every census code is 0 and every weight
+is ``w0``, the weight of distance 0, so a cost is 0 unless its match lies left
+of column 0, where it is ``N``. ``H(0)`` is 0, so ``d1 = 0`` and ``C1 = 0``.
+``C2`` is ``H(2)``. It is nonzero only while the window holds column 0 or 1,
+so it is ``2K`` up to ``x = 15``, ``K`` at ``x = 16`` and 0 from ``x = 17`` on,
+where ``K`` is ``N w0^2`` times the number of window rows inside the frame.
+With ``RATIO`` above 0 the pixels with ``x >= 17`` tie at 0 and
+fail the uniqueness test. ``Wt`` is ``w0^2`` times the rows and the columns of
+the window inside the frame, so the margin test fails at a pixel with
+``x >= 2`` when ``512 N m < f cols``, where ``m`` is 2, 1 or 0 as above and
+``cols`` is the number of window columns inside the frame. With ``FLOOR``
+above 0 that holds for every pixel with ``x >= 17``, and a large floor with
+few census points also fails some pixels with ``x`` from 2 to 16. A failing
+pixel must be 0xFFFF and every other pixel valid at disparity 0. Under
+``--compare all`` the confidence must be 255 at a valid pixel with ``x`` from
+2 to 16 (and ``w0`` above 0), and 0 elsewhere. The left-right check, the
+median and refinement cannot change this outcome. The check fails when a
+rendered source plane is not uniform or a mesh is not the identity.
 
-``--expect-unique`` recomputes the test at every pixel from the model's ``C1``
-and ``C2`` and the ratio, requires the model's outcome to agree, and requires
-every failing pixel to be 0xFFFF in memory (with confidence 0 under
+``--expect-unique`` recomputes both tests at every pixel from the model's
+``C1``, ``C2`` and ``Wt``, the ratio and the floor. It requires the model's
+outcome of each test to agree with its own rule (the model keeps the
+uniqueness test, ratio alone, apart from the margin test), and requires every
+pixel that fails either test to be 0xFFFF in memory (with confidence 0 under
 ``--compare all``). The value names what the frame must contain. With ``ties``
 it must hold a failing tie (``C1 = C2``) and a failing tie at cost 0. With
 ``ratio`` it must hold a failing pixel with ``C1 < C2`` and a pixel with a
-second cost that passes. The check fails when ``UNIQUENESS`` is 0. Each checked
-frame prints its counts of ties, ties at 0, other failing pixels, passing
-pixels and pixels on the boundary ``256 C1 = (256 - r) C2``.
+second cost that passes the uniqueness test. With ``margin`` it must hold a
+pixel that passes the uniqueness test and fails the margin test, and a pixel
+that passes both. The check fails when ``RATIO`` is 0 for ``ties`` or
+``ratio``, or ``FLOOR`` is 0 for ``margin``. Each checked frame prints its
+counts of ties, ties at 0, other failing pixels, passing pixels and pixels on
+the boundary ``256 C1 = (256 - r) C2``, and of margin failures, margin
+failures that pass the ratio, pixels passing both and pixels on the boundary
+``512 (C2 - C1) = f Wt``.
 
 Tests
 =====
@@ -547,12 +566,12 @@ Features name what the RTL must contain: ``regs`` (register file and
 sequencer), ``path`` (the first-release path: identity mesh, default census,
 both passes, winner-takes-all and the write manager), ``mesh`` (real
 rectification), ``census`` (programmable census and weights), ``refine``,
-``conf`` (uniqueness and confidence), ``lr``, ``median``, ``errors`` (error
+``conf`` (uniqueness, margin and confidence), ``lr``, ``median``, ``errors`` (error
 abort and recovery, software abort) and ``reset`` (reset in mid-frame). Tests on
 the first-release path set ``POST_CTRL`` and ``LR_CTRL`` to 0 and compare
 disparity and validity only. Every test whose features leave out ``conf`` sets
 ``UNIQUENESS`` to 0 instead of relying on its reset value, so that the
-uniqueness test stays off in it.
+uniqueness and margin tests stay off in it.
 
 .. list-table::
    :header-rows: 1
@@ -653,6 +672,9 @@ uniqueness test stays off in it.
    * - ``conf_flat_ties``
      - path, refine, conf
      - Flat patches wider than the window in a textured scene, 192 by 96 at 48 levels, ratio 4, refinement on. Ties between ``C1`` and ``C2``, some at cost 0, must fail the test and leave their pixels invalid (``--expect-unique ties``)
+   * - ``conf_margin_floor``
+     - path, conf
+     - Repeated texture, 96 by 48 at 48 levels, ratio 1 and floor 12 (``UNIQUENESS`` 0x0C01), gain 2, compared on every pixel. Both tests are recomputed at every pixel from the model's ``C1``, ``C2`` and ``Wt`` and the model must agree. Every pixel failing either test must be invalid with confidence 0, and the frame must hold a pixel that passes the ratio test and fails the margin test and one that passes both (``--expect-unique margin``)
    * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
      - path, lr
      - Left-right check at threshold 1, and at threshold 0 with 128 levels
@@ -670,7 +692,7 @@ uniqueness test stays off in it.
      - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
-     - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness, left-right, median, refinement and gain drawn from the seed (``--randomize``)
+     - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
    * - ``random_draw_108_w320_d128``
      - all but regs
      - The same draw at a fixed 320 columns and 128 levels
@@ -788,7 +810,11 @@ Random draws
 ``--width`` or ``--ndisp`` on the command line is kept instead of drawn. Half
 the draws turn the uniqueness test off, four in ten draw a ratio of 1 to 63
 and one in ten a ratio of 64 to 255, because a strict ratio leaves almost no
-pixel valid. The mesh of each camera is drawn with fixed weights out of ten,
+pixel valid. The margin floor is drawn apart from the ratio. Three draws in ten
+turn the margin test off, five draw a floor of 1 to 64 and two a floor of 65 to
+255, because a floor above 64 leaves few pixels valid. The floor is drawn after
+every other setting, so a seed draws the same frame as before the margin test
+existed except for its floor. The mesh of each camera is drawn with fixed weights out of ten,
 so that most frames keep most of their pixels valid:
 
 .. list-table::
@@ -893,6 +919,11 @@ build.
      - The uniqueness test is on and some pixel fails it with ``C1 = C2``
      - model
      - ``conf_gray_ties``, ``conf_flat_ties``
+   * - ``margin_over_ratio.failed``
+     - The uniqueness test is on and some pixel passes it but fails the margin
+       test
+     - model
+     - ``conf_margin_floor``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model
