@@ -354,7 +354,7 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
     return 1;
   }
   if (not_run) {
-    std::printf("FAIL: %d tests not run because a feature they need is not built\n", not_run);
+    std::printf("FAIL: %d %s not run because a feature is not built\n", not_run, not_run == 1 ? "test" : "tests");
   }
   return (failed == 0 && not_run == 0 && list_ok) ? 0 : 1;
 }
