@@ -675,6 +675,9 @@ uniqueness and margin tests stay off in it.
    * - ``conf_margin_floor``
      - path, conf
      - Repeated texture, 96 by 48 at 48 levels, ratio 1 and floor 12 (``UNIQUENESS`` 0x0C01), gain 2, compared on every pixel. Both tests are recomputed at every pixel from the model's ``C1``, ``C2`` and ``Wt`` and the model must agree. Every pixel failing either test must be invalid with confidence 0, and the frame must hold a pixel that passes the ratio test and fails the margin test and one that passes both (``--expect-unique margin``)
+   * - ``conf_gray_margin``
+     - path, conf
+     - Uniform gray frame at ratio 10 and floor 255 (``UNIQUENESS`` 0xFF0A) with the default six census points. The outcome of ``--expect-gray`` at this floor leaves ``x`` from 2 to 8 valid, fails the margin test alone at ``x`` from 9 to 16 and both tests from ``x = 17`` on, and every pixel is read back against it. ``--expect-unique ties,margin`` must see failing ties at cost 0, margin failures that pass the ratio test and pixels that pass both
    * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
      - path, lr
      - Left-right check at threshold 1, and at threshold 0 with 128 levels
@@ -923,7 +926,7 @@ build.
      - The uniqueness test is on and some pixel passes it but fails the margin
        test
      - model
-     - ``conf_margin_floor``
+     - ``conf_margin_floor``, ``conf_gray_margin``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model
