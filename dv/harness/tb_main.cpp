@@ -34,7 +34,7 @@ void usage() {
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
-      "  --expect-gray --expect-unique ties|ratio[,...]\n"
+      "  --expect-gray --expect-unique ties|ratio|margin[,...]\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
       "  /ar /r /b /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
 }
@@ -128,13 +128,13 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
     } else if (a == "--expect-unique") {
       std::vector<std::string> kinds = split_commas(value());
       for (const std::string& kind : kinds) {
-        if (kind != "ties" && kind != "ratio") {
-          std::printf("--expect-unique takes ties or ratio, not %s\n", kind.c_str());
+        if (kind != "ties" && kind != "ratio" && kind != "margin") {
+          std::printf("--expect-unique takes ties, ratio or margin, not %s\n", kind.c_str());
           return false;
         }
       }
       if (kinds.empty()) {
-        std::printf("--expect-unique needs ties or ratio\n");
+        std::printf("--expect-unique needs ties, ratio or margin\n");
         return false;
       }
       o.expect_unique.insert(o.expect_unique.end(), kinds.begin(), kinds.end());
@@ -347,12 +347,16 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
   }
   std::printf("top-level tests: %d passed, %d failed, %d known issues, %d not run (feature not built)\n", passed, failed,
               known_failed, not_run);
-  // A list that runs nothing has checked nothing
+  // A list that runs nothing has checked nothing, and a test that could not
+  // run has checked nothing either
   if (passed + failed + known_failed == 0) {
     std::printf("FAIL: no test of the list ran\n");
     return 1;
   }
-  return (failed == 0 && list_ok) ? 0 : 1;
+  if (not_run) {
+    std::printf("FAIL: %d %s not run because a feature is not built\n", not_run, not_run == 1 ? "test" : "tests");
+  }
+  return (failed == 0 && not_run == 0 && list_ok) ? 0 : 1;
 }
 
 }  // namespace
