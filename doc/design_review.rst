@@ -227,8 +227,9 @@ directed case fails on the old RTL.
 Specification change
 ====================
 
-The analysis of the flat accuracy scene found a case that the uniqueness rule
-of the specification let through, and the rule was changed.
+The analysis of the accuracy scenes found two cases that the uniqueness rule
+of the specification let through. The rule was changed for the first, and a
+second test was added for the other.
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +252,20 @@ of the specification let through, and the rule was changed.
        a tie at 0 included.
      - ``conf_gray_ties``, ``conf_flat_ties``, ``unit-sel``, and mutant m067
        on the comparison in ``tmk_sel_finish``.
+   * - U2
+     - A patch of repeated texture with the uniqueness test at ratio 1. The
+       best cost of a pixel is large and the second, one period away, is a
+       few percent higher, so the pixel passes the ratio test and is valid at
+       the wrong period. A higher ratio rejects it only by also rejecting
+       many correct pixels of low texture.
+     - low
+     - The margin test fails a pixel when ``512 (C2 - C1) < f Wt`` with ``f``
+       in ``UNIQUENESS.FLOOR``. Its reset value 0 (off) was chosen on the
+       tuning scene set, so the accuracy target stays missed at the reset
+       settings.
+     - ``conf_margin_floor``, ``conf_gray_margin``, the random draws,
+       ``unit-sel``, and mutant m068 on the comparison in
+       ``tmk_sel_finish``.
 
 Power, size and repeated logic
 ==============================
