@@ -571,7 +571,6 @@ and the four parts of ``tmk_sel`` pass, and ``tmk_tcache``, ``tmk_lbuf``,
 ``tmk_cwgt`` and ``tmk_post`` have no detailed route yet. The README gives the
 figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
 ``tmk_sel`` outside their lanes and parts, the routing between units and the
-clock tree across units have no layout. The ``tmk_vagg_lane`` run is lane 0,
-and the other fifteen lanes differ from it only in the lane index that each
-folds into its logic. An SoC flow can take the clock period
+clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are
+one module that takes its lane index as an input. An SoC flow can take the clock period
 and the port budgets from the SDC and the macro list from the tables above.

@@ -218,9 +218,10 @@ Output planes
      - 8-bit at byte ``x``
 
 A valid disparity is the disparity in pixels times 16. Its range is 0 to 2032,
-because a winner at the top of the range is never refined. The confidence of an invalid pixel is 0. Within a frame the
-block writes exactly the row bytes of every row once, in raster order of
-addresses per plane, and writes nothing else. Bytes between the row end and the
+because a winner at the top of the range is never refined. The confidence of
+an invalid pixel is 0. Within a frame the block writes exactly the row bytes of
+every row once, in raster order of addresses per plane, and writes nothing
+else. Bytes between the row end and the
 next row are never written.
 
 Registers
