@@ -190,14 +190,17 @@ def main():
         parse_points(path)
     exclusions = read_exclusions(args.exclude)
     asserts = {}
+    matched = defaultdict(int)
+    reached = set()
 
     def excluded(path, line, comment=None):
         if path not in asserts:
             asserts[path] = assertion_ranges(path)
         if any(first <= line <= last for first, last in asserts[path]):
             return "assertion"
-        for file, first, last, kind, category in exclusions:
+        for index, (file, first, last, kind, category) in enumerate(exclusions):
             if path == file and first <= line <= last and comment and kind in ("all", comment):
+                matched[index] += 1
                 return category
         return None
 
@@ -215,6 +218,8 @@ def main():
         reason = excluded(path, line, comment)
         if reason:
             dropped[reason] += 1
+            if reason != "assertion" and point["count"]:
+                reached.add(f"{path}:{line} {comment}")
             continue
         if kind == "v_branch" or (kind == "v_line" and comment in ARM_KINDS):
             arms[(unit, path, line, point.get("n", ""), comment)] += point["count"]
@@ -248,6 +253,15 @@ def main():
     if totals[1] and totals[3]:
         print(f"{'all':<12} {totals[0]:>7}/{totals[1]:<7} {100.0 * totals[0] / totals[1]:6.1f} "
               f"{totals[2]:>7}/{totals[3]:<7} {100.0 * totals[2] / totals[3]:6.1f}")
+
+    # An exclusion left behind by a moved line matches nothing or hides a reached point
+    for index, (file, first, last, kind, category) in enumerate(exclusions):
+        if not matched[index]:
+            print(f"  STALE  exclusion {file}:{first}-{last} {kind} matches no coverage point")
+            ok = False
+    for point in sorted(reached):
+        print(f"  STALE  exclusion drops the reached point {point}")
+        ok = False
 
     ok &= check_cover_points(args.logs, run)
     ok &= check_cover_bins(points, args.bins)
