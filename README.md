@@ -58,8 +58,10 @@ fixed-point reference model in `dv/model`.
   two-pass aggregation over 31x31 with 16 disparities a cycle. The horizontal
   window is a column-cyclic buffer, in which a new column is written in place
   and the weight codes rotate instead of the data.
-- Winner-takes-all with lowest-index ties, uniqueness ratio, parabola
-  refinement to 1/16 pixel, confidence, a right view on weight-normalized costs,
+- Winner-takes-all with lowest-index ties, a uniqueness ratio under which a
+  tie of the two best costs fails, a programmable floor on their gap per unit
+  of total weight (the margin test), parabola refinement to 1/16 pixel,
+  confidence, a right view on weight-normalized costs,
   the left-right check, and the invalid-aware 3x3 median.
 - The AXI4 write manager for both planes, rows at any 64-byte stride, bursts
   that never cross a row end or 4 KB.
@@ -103,7 +105,9 @@ table of deliberate test bugs in `dv/mutants/table.tsv` to a copy of the tree
 and runs the row's test, which must fail.
 
 Other targets: `make full-frame` runs one 1280x800 frame, `make model-accuracy`
-runs the accuracy measurement on the reference models, `make synth`
+runs the accuracy measurement on the reference models, `make model-tuning`
+sweeps the uniqueness ratio and the margin floor on the tuning scene set from
+which the reset value of `UNIQUENESS` was chosen, `make synth`
 synthesizes and times the whole design (or one unit with `UNIT=<module>`),
 `make pnr PNR_UNIT=<module>` takes one unit through the OpenROAD flow on ASAP7
 with the shared configuration and constraints in `syn/pnr/`, and `make
@@ -117,8 +121,10 @@ time in place of their RTL and the rest of `tmk_top` in RTL, for every group
 CI.
 
 `make synth` maps `tmk_top` at the shipping configuration with the RAM macros
-of the wrapper in 46 separate Yosys runs, one for the glue of `tmk_top`, one
-per unit and one per aggregation lane. It buffers each part netlist on its own
+of the wrapper in 16 separate Yosys runs, one for the glue of `tmk_top`, one
+per distinct unit module (the two caches differ in their parameters) and one
+per distinct lane module. The sixteen lanes of each pass are one module, mapped
+once and instantiated sixteen times. It buffers each part netlist on its own
 with OpenROAD's `repair_design`, links the buffered parts under `tmk_top` and
 times the whole with OpenSTA at the slow corner against
 `syn/pnr/constraint.sdc`. It also lists the combinational paths from an input
@@ -156,10 +162,11 @@ no logic, and the line counts of the frame record, which now count a line when
 | One 1280x800 frame at 128 levels, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000, 8,268,403 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
-| Accuracy, 320x240, 64 levels, accuracy scene set pooled: valid non-occluded pixels more than one level off | 7.78% (slanted 0.48%, steps 0.50%, periodic 19.01%, flat 11.03%); double model 8.05% (0.52%, 0.57%, 19.97%, 11.08%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
-| Same scenes, non-occluded pixels marked invalid | 18.06% (1.33%, 1.18%, 56.46%, 13.47%); double model 17.91% (1.23%, 1.08%, 56.16%, 13.38%) | double model + 1 point | `make test` (`accuracy_320x240_d64`) |
-| Same scenes, strict rate (invalid or more than one level off) | 25.84% (1.81%, 1.68%, 75.48%, 24.50%); double model 25.96% (1.75%, 1.65%, 76.12%, 24.46%) | none | `make test` (`accuracy_320x240_d64`) |
-| The same three rates of the fixed-point model | 7.78%, 18.06%, 25.84%; double model 8.05%, 17.91%, 25.96% | as above | `make model-accuracy` |
+| Accuracy, 320x240, 64 levels, accuracy scene set pooled, reset settings (`UNIQUENESS` 0x0001): valid non-occluded pixels more than one level off | 6.57% (slanted 0.48%, steps 0.50%, periodic 18.69%, flat 6.63%); double model 6.89% (0.51%, 0.57%, 19.64%, 6.85%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
+| Same scenes, non-occluded pixels marked invalid | 19.35% (1.34%, 1.19%, 57.10%, 17.88%); double model 19.13% (1.24%, 1.09%, 56.67%, 17.62%) | double model + 1 point | `make test` (`accuracy_320x240_d64`) |
+| Same scenes, strict rate (invalid or more than one level off) | 25.92% (1.82%, 1.69%, 75.79%, 24.50%); double model 26.02% (1.76%, 1.67%, 76.31%, 24.46%) | none | `make test` (`accuracy_320x240_d64`) |
+| The same three rates of the fixed-point model | 6.57%, 19.35%, 25.92%; double model 6.89%, 19.13%, 26.02% | as above | `make model-accuracy` |
+| Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind, none shared with the accuracy set): lowest invalid share among the settings whose pooled bad rate meets 6% | ratio 1, floor 0: 5.76% bad, 16.58% invalid, 22.34% strict (double model 5.93%, 16.19%, 22.12%); every one of the 60 settings of the grid meets 6% | 6% | `make model-tuning` |
 | Line and branch coverage per unit | 100% of lines in every unit, and 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
 | Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and five mutants proved equivalent | every property proved | `make formal` |
@@ -217,25 +224,29 @@ same code.
 
 ## Known issues
 
-- The accuracy target is missed: 7.78% of the non-occluded pixels of the
-  pooled accuracy scenes are valid and more than one level off, against a limit
-  of 6%. Slanted planes (0.48%) and steps (0.50%) are well inside it. The
-  repeated texture (19.01%) and the flat scene (11.03%) are ambiguous for a
-  local matcher at the reset settings, and the left-right check lets part of
-  them through because the right view is ambiguous the same way. Both margins
-  over the double-precision model hold (bad rate 8.05%, invalid share 17.91%
-  against the block's 18.06%), so the miss does not come from quantization.
-  `make model-accuracy-parts` tried the right view on exact normalized sums
-  (at most 0.07 points better in any scene) and an unrounded parabola (at most
-  0.01 points), and the uniqueness test never rejects at its reset ratio of 0.
+- The accuracy target is missed after two attempts, and the miss is listed
+  here. At the reset settings 6.57% of the non-occluded pixels of the pooled
+  accuracy scenes are valid and more than one level off, against the
+  specification's 6% (slanted planes 0.48%, steps 0.50%, repeated texture
+  18.69%, flat scene 6.63%). That is the best figure at reset settings. The
+  first attempt made a tie of the two best costs fail the uniqueness test, which
+  brought the flat scene from 11.03% to 6.63%, and chose the ratio on a tuning
+  scene set of three scenes per kind (ratio 1, 5.59% bad on that set). The
+  second attempt added the margin test and grew the tuning set to eight scenes
+  per kind. The same rule, the lowest invalid share among the settings whose
+  pooled bad rate on the tuning set meets 6%, chose ratio 1 and floor 0 again,
+  because every setting of its grid meets 6% on the tuning set (5.76% at the
+  chosen one). The accuracy scene set was used for neither choice. The rule
+  leaves no margin, and the tuning set is easier than the accuracy set at these
+  settings. Both margins over the double-precision model hold (6.89% bad, and
+  19.13% invalid against the block's 19.35%), so the miss does not come from
+  quantization. A user who accepts more invalid pixels can set the floor: at
+  ratio 1 and floor 12 the tuning set gives 3.92% bad and 19.65% invalid.
   `accuracy_320x240_d64` stays in `dv/tests/known_issues.txt`, and `make
   model-accuracy`, which is not part of `make ci`, fails on the same limit.
-- A pixel whose best cost ties at 0 passes the uniqueness test at any ratio,
-  because the test is a strict comparison, so flat patches larger than the
-  window come out valid at the lowest tied disparity. Marking such ties invalid
-  in the model alone gave 6.72% bad and 19.15% invalid, still above 6%, and
-  would change the uniform-frame behaviour of the specification, so it was not
-  applied.
+  The figures of `make model-accuracy-parts` (the right view on exact
+  normalized sums, an unrounded parabola) were taken at the earlier reset
+  value, with the uniqueness test off, and were not rerun.
 - Layout closure is shown for part of the block only. `tmk_regs`, `tmk_rd`,
   `tmk_mesh`, `tmk_remap`, `tmk_vagg_lane`, `tmk_hagg_lane` and the four parts of
   `tmk_sel` route clean with positive slack at both corners. `tmk_tcache`, `tmk_lbuf`,
