@@ -10,10 +10,12 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 
 This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
-results against the limits and the known issues in one page. Two sign-off
-checks of a release are not met yet: four units have no finished layout, and
-the synthesized netlist has run top-level tests only in groups of its parts,
-not as a whole (see the known issues).
+results against the limits and the known issues in one page. The tree is a
+release candidate, because three sign-off checks are not met yet: the accuracy
+target, the layout of `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt` and `tmk_post`,
+which is finished for some of their parts only, and a top-level test of the
+whole synthesized netlist, which has run only in groups of its parts (see the
+known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
