@@ -150,10 +150,7 @@ block is in [doc/integration.rst](doc/integration.rst).
 ## Results
 
 Every figure below was measured by the make target named in its row, on the
-RTL of this tree unless the row says otherwise. The full frame ran before two
-later changes to `tmk_top`: the read-path assertions at its end, which change
-no logic, and the line counts of the frame record, which now count a line when
-`tmk_rd` takes its request and change no pixel.
+RTL of this tree unless the row says otherwise.
 
 | Figure | Result | Limit | Target |
 |---|---|---|---|
@@ -161,7 +158,7 @@ no logic, and the line counts of the frame record, which now count a line when
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
 | Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,243 and 255 of 5,081 bursts, and 2,846 and 356 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
 | Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,701 cycles | none | `make test` (`path_throughput_identity`) |
-| One 1280x800 frame at 128 levels, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000, 8,268,403 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
+| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (109,393 invalid in the model), 8,268,403 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, accuracy scene set pooled, reset settings (`UNIQUENESS` 0x0001): valid non-occluded pixels more than one level off | 6.57% (slanted 0.48%, steps 0.50%, periodic 18.69%, flat 6.63%); double model 6.89% (0.51%, 0.57%, 19.64%, 6.85%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`, known issue) |
