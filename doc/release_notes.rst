@@ -50,8 +50,8 @@ test`` runs them with the unit testbenches.
      - The default and random census patterns of 1 to 24 points, the default
        and random weight tables, and distance shifts 0 to 7
    * - Selection and output
-     - Refinement on and off, uniqueness ratios 0 to 255, confidence gains 0
-       to 7, the left-right check off and at thresholds 0 to 3, and the median
+     - Refinement on and off, uniqueness ratios and margin floors 0 to 255,
+       confidence gains 0 to 7, the left-right check off and at thresholds 0 to 3, and the median
        on and off
    * - Scenes
      - Slanted planes, steps, repeated texture, flat patches, a uniform gray
@@ -100,19 +100,18 @@ names an earlier one.
      - 0 of 7,357
      - ``make test`` (``refine_parabola``)
    * - Valid non-occluded pixels more than one level off, 320 by 240, 64
-       levels, pooled
+       levels, pooled, reset settings
      - 6%
-     - 7.78%, missed
+     - 6.57%, missed after two attempts
      - ``make test`` (``accuracy_320x240_d64``)
-   * - Bad rate and invalid share above the double model's (8.05% and 17.91%)
+   * - Bad rate and invalid share above the double model's (6.89% and 19.13%)
      - 1 point each
-     - -0.27 and +0.15 points
+     - -0.32 and +0.22 points
      - ``make test`` (``accuracy_320x240_d64``)
    * - One 1280 by 800 frame at 128 levels, radial meshes, random memory
      - 0 differing pixels, 30 frames per second at 400 MHz
      - 0 of 1,024,000, 8.07 cycles a pixel, 48.4 frames per second
-     - ``make full-frame``, tree before the read-path assertions and the
-       line counts of ``tmk_top``
+     - ``make full-frame``
    * - Lines and branches reached per unit
      - 90%
      - 100% of lines, 100% of branches but 98.3% in ``tmk_cwgt``
@@ -154,11 +153,10 @@ Known issues
 
 The README's known issues give the reason and the figures of each line below.
 
-* The accuracy limit is missed (7.78% against 6%), and ``accuracy_320x240_d64``
-  is a listed known issue. The miss does not come from quantization.
-* The specification fails a tie between the best and the second cost whenever
-  the uniqueness test is on, but the RTL and the reference model of this tree
-  still pass it, so flat patches wider than the window come out valid.
+* The accuracy limit is missed after two attempts (6.57% against 6%), and
+  ``accuracy_320x240_d64`` is a listed known issue. The reset value of
+  ``UNIQUENESS`` was chosen on a tuning scene set, which meets the limit at
+  every setting of its grid, and the miss does not come from quantization.
 * ``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post`` have no detailed
   route, so the whole-block layout area is not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
