@@ -170,10 +170,10 @@ RTL of this tree unless the row says otherwise.
 | Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and five mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 52 rows: 37 killed, 5 proved equivalent, 0 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
-| Whole design after synthesis, shipping configuration (tree before the line-count change in `tmk_top` and `tmk_tcache`) | 1,445,236 cells, 455,685 um2 with the RAM macros (before buffering) | none | `make synth` |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement (tree before the line-count change in `tmk_top` and `tmk_tcache`) | +942.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,408 endpoints failing | 0 | `make synth` |
-| Combinational paths from an input to an output through more than one unit (tree before the line-count change in `tmk_top` and `tmk_tcache`) | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
-| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the aggregation-lane modules driven unknown (netlist of the tree before the line-count change) | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 45 min and 3.25 GB | every control output known | `make netlist-x` |
+| Whole design after synthesis, shipping configuration | 1,441,984 cells in all and 536,989 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,923 um2 with the RAM macros (before buffering); 1,661 s, peak 5.3 GB | none | `make synth` |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,726 endpoints failing | 0 | `make synth` |
+| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 9 min 44 s and 3.27 GB, vvp 1 min 14 s | every control output known | `make netlist-x` |
 | `path_16x16_d16` on the synthesized netlist | not run, the Verilator build of the whole netlist needs more memory than this machine has | pass | `make netlist-test` |
 | `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` (netlist of the tree before the line-count change in `tmk_top`) | pass in 14 groups: the glue of `tmk_top`, `tmk_regs`, `tmk_rd`, `tmk_remap`, `tmk_mesh`, `tmk_lbuf`, `tmk_hagg` with its weight lane and with one of its 16 identical lanes, `tmk_vagg`, and `tmk_vagg_lane` 0 to 5; not run for both `tmk_tcache`, `tmk_cwgt`, `tmk_sel`, `tmk_post` and vertical lanes 6 to 15; each build 0.5 to 1.2 GB | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
