@@ -382,15 +382,14 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - 245,433.5
      - 981,734
    * - Area after synthesis with the macros, um2
-     - 455,685
-     - 1,822,740
+     - 455,923
+     - 1,823,692
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
 
 The area after synthesis is the Liberty area of cells and macros that ``make
-synth`` reports for the whole design before buffering, measured on the tree
-before the line counts of ``tmk_top`` and ``tmk_tcache``. It holds no clock
+synth`` reports for the whole design before buffering. It holds no clock
 tree, fill or routing, and no halo around the macros. The area of a laid-out
 instance, the sum of the unit layouts, is not formed, because four units have
 no finished layout.
@@ -553,10 +552,10 @@ Synthesis and layout
 ``make synth`` maps the whole design at the shipping configuration with the
 RAM macros, buffers each unit, links the units under ``tmk_top`` and times the
 result at the slow corner against ``syn/pnr/constraint.sdc`` with no
-placement. On the tree before the line counts of ``tmk_top`` and
-``tmk_tcache`` it gave 1,445,236 cells, 455,685 um2 before buffering and
-+942.9 ps of worst setup and recovery slack, with no combinational path from
-an input to an output through more than one unit. ``make synth UNIT=<module>``
+placement. It gives 1,441,984 cells (536,989 distinct, because the sixteen
+lanes of each pass are one module), 455,923 um2 before buffering and +953.9 ps
+of worst setup and recovery slack, with no combinational path from an input to
+an output through more than one unit. ``make synth UNIT=<module>``
 does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with

@@ -131,9 +131,8 @@ names an earlier one.
      - ``make mutants``
    * - Whole design with the RAM macros, slow corner at 2,500 ps, no placement
      - no negative slack, no combinational path through two units
-     - 1,445,236 cells, 455,685 um2, +942.9 ps, 0 paths
-     - ``make synth``, tree before the line counts of ``tmk_top`` and
-       ``tmk_tcache``
+     - 1,441,984 cells, 455,923 um2, +953.9 ps, 0 paths
+     - ``make synth``
    * - Layout of each unit at 2,500 ps
      - every net routed, no DRC violation, no negative setup or hold slack
      - met by the 10 units, lanes and parts that ran, no detailed route for ``tmk_tcache``,

@@ -134,7 +134,7 @@ to an output of each unit and fails on a chain of them through more than one
 unit. The timing has no placement, so it leaves out wire load, the routing
 between units and the clock tree across units.
 
-The whole block, about 1.45 million cells after synthesis, is far above what
+The whole block, about 1.44 million cells after synthesis, is far above what
 one layout run on this machine holds (about 60,000 cells take 18 GB). Layout
 therefore goes unit by unit from one configuration and one SDC, and `tmk_vagg`,
 `tmk_hagg` and `tmk_sel` go by lane or part. The per-unit layouts cover
