@@ -141,7 +141,7 @@ names an earlier one.
    * - Synthesized netlist out of reset from an unknown state in Icarus
      - every control output known
      - 8 of 8, aggregation lanes left unknown
-     - ``make netlist-x``, netlist of the tree before the line counts
+     - ``make netlist-x``
    * - Synthesized netlist in one top-level test
      - pass
      - not run as a whole, two tests pass in 14 groups of its parts
