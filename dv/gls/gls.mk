@@ -138,8 +138,8 @@ netlist-test: $(GLS_HARNESS_BIN)
 # parts, and each build is stopped when its process tree passes
 # GLS_PARTS_MEMORY gigabytes. Verilator took 0.53 GB for the RTL with 14,808
 # netlist cells and 1.10 GB with 41,690, about 21 kB a cell over 0.27 GB, so
-# 100,000 cells stay near 2.4 GB. Parts whose netlists are identical but for
-# the name run once, in the place of every one of them.
+# 100,000 cells stay near 2.4 GB. A part that synthesis mapped once for several
+# instances (the lanes of tmk_vagg and tmk_hagg) runs at all of them.
 # make netlist-test-part GLS_PART=<n> runs group n alone.
 GLS_PARTS_DIR := $(GLS_DIR)/parts
 GLS_PARTS_GROUPS ?= $(GLS_PARTS_DIR)/groups.txt
@@ -183,8 +183,10 @@ netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_PART_DIR)/verilate.log 2>&1 \
 	  || { grep -E "%Error|gls-parts" $(GLS_PART_DIR)/verilate.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) Verilator, $$(cat $(GLS_PART_DIR)/verilate.usage)"; exit 1; }
-	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/compile.usage $(GLS_PARTS_MEMORY) -- \
-	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_PART_DIR)/obj -f Vtmk_tb.mk -j $(GLS_BUILD_JOBS) \
+	@# A group with a shared part builds it as a hierarchical block first
+	@[ -f $(GLS_PART_DIR)/obj/Vtmk_tb_hier.mk ] && target="-f Vtmk_tb_hier.mk hier_build" || target="-f Vtmk_tb.mk"; \
+	  python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/compile.usage $(GLS_PARTS_MEMORY) -- \
+	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_PART_DIR)/obj $$target -j $(GLS_BUILD_JOBS) \
 	  $(GLS_PARTS_MAKEFLAGS) > $(GLS_PART_DIR)/compile.log 2>&1 \
 	  || { grep -E "error" $(GLS_PART_DIR)/compile.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) C++ compile, $$(cat $(GLS_PART_DIR)/compile.usage)"; exit 1; }

@@ -2,12 +2,13 @@
 """Harness sources with some parts of the linked netlist in place of their RTL.
 
 The linked netlist of make synth holds one module per part (the glue of
-tmk_top, each unit and each aggregation lane), named after the RTL module and
-its instance path, for example \\tmk_vagg_lane$tmk_top.u_vagg.gen_lane[3].u_lane.
-A part whose parent stays in RTL gets a shim with the header of its RTL module,
-which picks the netlist module for that instance and the renamed RTL for the
-others. A part left in RTL under a parent taken from the netlist gets a module
-with the netlist name and ports around its RTL.
+tmk_top, each unit and each distinct aggregation lane), named after the RTL
+module and its first instance path, for example
+\\tmk_vagg_lane$tmk_top.u_vagg.gen_lane[0].u_lane, which tmk_vagg instantiates
+sixteen times. A part whose parent stays in RTL gets a shim with the header of
+its RTL module, which picks the netlist module for its instances and the
+renamed RTL for the others. A part left in RTL under a parent taken from the
+netlist gets a module with the netlist name and ports around its RTL.
 """
 import os
 import re
@@ -26,16 +27,16 @@ RTL_PORT = re.compile(r"^\s*(input|output)\s+.*?([A-Za-z_][A-Za-z0-9_]*)\s*(?:\[
 RTL_PARAMETER = re.compile(r"^\s*parameter\s+(?:type\s+)?(?:.*\s)?([A-Za-z_][A-Za-z0-9_]*)\s*=")
 NETLIST_PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][A-Za-z0-9_]*)\s*;")
 
-# How an instance of a module with several instances is told apart by its
-# parameters, and the parameters it gets from its RTL parent. They copy the
-# instantiations in tmk_top, tmk_vagg and tmk_hagg. A rule that matches several
-# instances (shared) is used only when their netlist modules are twins.
+# How the instances of an RTL module with several netlist modules are told
+# apart by their parameters, and the parameters they get from their RTL parent.
+# They copy the instantiations in tmk_top, tmk_vagg and tmk_hagg. The vertical
+# lanes take their index at a port, so they share one netlist module.
 INSTANCE_RULES = (
-    (r"u_tcache_left", "Right == 1'b0", ".Right(1'b0), .FifoDepth(TmkDefaultCfg.LeftFifoDepth)", False),
-    (r"u_tcache_right", "Right == 1'b1", ".Right(1'b1), .FifoDepth(TmkDefaultCfg.RightFifoDepth)", False),
-    (r"u_vagg\.gen_lane\[(\d+)\]\.u_lane", "Lane == {0}", ".Lane({0}), .Stages(4)", False),
-    (r"u_hagg\.gen_lane\[(\d+)\]\.u_lane", "Groups != 1", ".Stages(5)", True),
-    (r"u_hagg\.u_weight_lane", "Groups == 1", ".Stages(5), .Groups(1)", False),
+    (r"u_tcache_left", "Right == 1'b0", ".Right(1'b0), .FifoDepth(TmkDefaultCfg.LeftFifoDepth)"),
+    (r"u_tcache_right", "Right == 1'b1", ".Right(1'b1), .FifoDepth(TmkDefaultCfg.RightFifoDepth)"),
+    (r"u_vagg\.gen_lane\[\d+\]\.u_lane", "1", ".Stages(4)"),
+    (r"u_hagg\.gen_lane\[\d+\]\.u_lane", "Groups != 1", ".Stages(5)"),
+    (r"u_hagg\.u_weight_lane", "Groups == 1", ".Stages(5), .Groups(1)"),
 )
 
 
@@ -55,16 +56,15 @@ def split_name(part):
 
 
 def instance_rule(path):
-    """Condition, parameters and sharing of an instance path, from INSTANCE_RULES."""
-    for pattern, condition, parameters, shared in INSTANCE_RULES:
-        match = re.fullmatch(pattern, path)
-        if match:
-            return condition.format(*match.groups()), parameters.format(*match.groups()), shared
+    """Condition and parameters of an instance path, from INSTANCE_RULES."""
+    for pattern, condition, parameters in INSTANCE_RULES:
+        if re.fullmatch(pattern, path):
+            return condition, parameters
     return None
 
 
 class Netlist:
-    """Part modules of the linked netlist: cells, ports, children and twins."""
+    """Part modules of the linked netlist: cells, ports, parent and instance paths."""
 
     def __init__(self, path):
         self.path = path
@@ -73,7 +73,6 @@ class Netlist:
         self.ports = {}
         self.header = {}
         self.children = {}
-        self.twins = gls_prep.module_twins(path)
         name = None
         with open(path, encoding="utf-8") as reader:
             for line in reader:
@@ -101,59 +100,68 @@ class Netlist:
                 else:
                     child = INSTANCE.match(line)
                     if child:
-                        self.children[name].append(child.group(1).lstrip("\\"))
+                        self.children[name].append((child.group(1).lstrip("\\"), child.group(2).strip().lstrip("\\")))
                 if line.startswith("endmodule"):
                     name = None
         if GLUE not in self.cells:
             fail(f"{path}: no module {GLUE}")
-        self.twins = {twin.lstrip("\\"): first.lstrip("\\") for twin, first in self.twins.items()}
         self.parent = {}
         for parent, children in self.children.items():
-            for child in children:
+            for child, _ in children:
                 if child not in self.cells:
                     fail(f"{parent} instantiates {child}, which the netlist does not hold")
-                if child in self.parent:
-                    fail(f"{child} is instantiated twice")
-                self.parent[child] = parent
+                if self.parent.setdefault(child, parent) != parent:
+                    fail(f"{child} is instantiated under {self.parent[child]} and {parent}")
+        # Instance paths below tmk_top, and the first of them in the part's name
+        self.paths = {GLUE: [""]}
+        pending = [GLUE]
+        while pending:
+            parent = pending.pop()
+            for child, instance in self.children[parent]:
+                self.paths.setdefault(child, []).extend(
+                    f"{path}.{instance}" if path else instance for path in self.paths[parent])
+                pending.append(child)
         for name in self.order:
-            if name != GLUE and name not in self.parent:
+            if name not in self.paths:
                 fail(f"{name} is instantiated nowhere")
+            if split_name(name)[1] not in self.paths[name]:
+                fail(f"{name} is not at the instance path of its name")
 
-    def distinct(self):
-        """Parts that are not the twin of an earlier part, in netlist order."""
-        return [name for name in self.order if name not in self.twins]
-
-    def twins_of(self, name):
-        return [twin for twin, first in self.twins.items() if first == name]
+    def shared(self, name):
+        return len(self.paths[name]) > 1
 
 
 def plan_groups(netlist, budget):
-    """Groups of distinct parts with at most budget cells each, first fit by
-    size. A part with twins goes with its parent, where it runs at one instance."""
-    bundles = []
-    bundled = set()
-    for name in netlist.distinct():
-        parent = netlist.parent.get(name)
-        if netlist.twins_of(name) and parent in netlist.cells and parent not in netlist.twins:
-            bundles.append([parent, name])
-            bundled.update((parent, name))
-    bundles += [[name] for name in netlist.distinct() if name not in bundled]
-    bundles.sort(key=lambda bundle: -sum(netlist.cells[name] for name in bundle))
+    """Groups of parts with at most budget cells each, first fit by size. A
+    shared part counts once, because it is verilated once for all its instances."""
     groups = []
     totals = []
-    for bundle in bundles:
-        size = sum(netlist.cells[name] for name in bundle)
+    for name in sorted(netlist.order, key=lambda name: -netlist.cells[name]):
+        size = netlist.cells[name]
         if size > budget:
-            print(f"gls-parts: {' '.join(bundle)} has {size} cells, above the budget of {budget}")
+            print(f"gls-parts: {name} has {size} cells, above the budget of {budget}")
         for index, total in enumerate(totals):
             if total + size <= budget:
-                groups[index] += bundle
+                groups[index].append(name)
                 totals[index] += size
                 break
         else:
-            groups.append(list(bundle))
+            groups.append([name])
             totals.append(size)
     return groups
+
+
+def rule_of(netlist, name, modules):
+    """The rule of every instance of a part, which matches no instance of the
+    other netlist modules of its RTL module."""
+    rules = {instance_rule(path) for path in netlist.paths[name]}
+    if len(rules) != 1 or None in rules:
+        fail(f"{name}: its instances are not covered by one rule of INSTANCE_RULES")
+    rule = rules.pop()
+    for other in modules:
+        if other != name and any(instance_rule(path) == rule for path in netlist.paths[other]):
+            fail(f"{name}: its rule '{rule[0]}' also matches {other}")
+    return rule
 
 
 def rtl_header(module):
@@ -226,32 +234,24 @@ def prepare(netlist, group, out):
     """Writes the sources of one group into out and returns the source list."""
     os.makedirs(out, exist_ok=True)
     for name in group:
-        if name not in netlist.cells or name in netlist.twins:
-            fail(f"{name} is not a distinct part of {netlist.path}")
-    # Under a netlist parent a part that stands for its twins runs at its own
-    # instance, and its twins stay in RTL. Under an RTL parent the shim cannot
-    # tell the twins apart, so all of them take the netlist.
+        if name not in netlist.cells:
+            fail(f"{name} is not a part of {netlist.path}")
     selected = set(group)
-    for name in group:
-        if netlist.parent.get(name) not in group:
-            selected.update(netlist.twins_of(name))
 
-    # Every selected part and its parent: under an RTL parent it needs a forward
-    # shim, under a netlist parent it is used by name. Unselected children of a
-    # selected parent need a reverse shim.
+    # A selected part under an RTL parent needs a forward shim, under a netlist
+    # parent it is used by name. Unselected children of a selected parent need
+    # a reverse shim.
     forward = {}
     reverse = []
     for name in netlist.order:
         if name == GLUE:
             continue
         parent = netlist.parent[name]
-        module, path = split_name(name)
         if name in selected and parent not in selected:
-            forward.setdefault(module, []).append(name)
+            forward.setdefault(split_name(name)[0], []).append(name)
         elif name not in selected and parent in selected:
             reverse.append(name)
 
-    sources = []
     expected = []
     replaced = set()
     shim_lines = ["// Generated by dv/gls/gls_parts.py: netlist parts in RTL context and RTL parts in netlist context"]
@@ -259,56 +259,37 @@ def prepare(netlist, group, out):
     for module, names in sorted(forward.items()):
         path, lines, header, parameters, rtl_ports = rtl_header(module)
         replaced.add(path)
-        copy = [re.sub(rf"^module\s+{module}\b", f"module {module}_gls_rtl", line) for line in lines]
-        rtl_copies.extend(copy)
-        instances = [name for name in netlist.order if name != GLUE and split_name(name)[0] == module]
+        rtl_copies.extend(re.sub(rf"^module\s+{module}\b", f"module {module}_gls_rtl", line) for line in lines)
+        modules = [name for name in netlist.order if name != GLUE and split_name(name)[0] == module]
         shim_lines.extend(line.rstrip("\n") for line in header)
-        branches = []
         for index, name in enumerate(names):
-            _, path_below = split_name(name)
             widths = netlist_widths(netlist.ports[name])
-            used = netlist.twins.get(name, name)
-            if len(instances) > 1:
-                rule = instance_rule(path_below)
-                if rule is None:
-                    fail(f"{name}: {module} has {len(instances)} instances and no rule tells them apart")
-                condition, _, shared = rule
-                if shared:
-                    peers = [other for other in instances if instance_rule(split_name(other)[1]) == rule]
-                    roots = {netlist.twins.get(other, other) for other in peers}
-                    if len(roots) != 1:
-                        fail(f"{name}: the instances under '{condition}' are not twins, so one cannot stand for all")
-            else:
-                condition = "1"
-            if condition in [c for c, _ in branches]:
-                continue
-            label = f"gen_gls_netlist_{index}"
-            body = [f"    {escaped(used)} u_netlist ("]
-            body.append("        " + ",\n        ".join(port_connections(rtl_ports, widths, name)))
-            body.append("    );")
-            body.append(f"    initial $display(\"gls-parts: netlist %m {used}\");")
-            body.extend("  " + line for line in width_checks(widths, name, f"n{index}"))
-            branches.append((condition, [f"if ({condition}) begin : {label}"] + body))
-        for number, (_, body) in enumerate(branches):
-            shim_lines.append(("  " if number == 0 else "  end else ") + body[0])
-            shim_lines.extend(body[1:])
-        passing = ", ".join(f".{name}({name})" for name in parameters)
-        rtl_instance = [f"    {module}_gls_rtl #({passing}) u_rtl (.*);" if passing
-                        else f"    {module}_gls_rtl u_rtl (.*);"]
-        if branches and branches[0][0] != "1":
+            condition = rule_of(netlist, name, modules)[0] if len(modules) > 1 else "1"
+            shim_lines.append(f"  {'end else ' if index else ''}if ({condition}) begin : gen_gls_netlist_{index}")
+            shim_lines.append(f"    {escaped(name)} u_netlist (")
+            shim_lines.append("        " + ",\n        ".join(port_connections(rtl_ports, widths, name)))
+            shim_lines.append("    );")
+            shim_lines.append(f"    initial $display(\"gls-parts: netlist %m {name}\");")
+            shim_lines.extend("  " + line for line in width_checks(widths, name, f"n{index}"))
+            expected.extend(("netlist", instance) for instance in netlist.paths[name])
+        if len(modules) > len(names):
+            passing = ", ".join(f".{name}({name})" for name in parameters)
             shim_lines.append("  end else begin : gen_gls_rtl")
-            shim_lines.extend(rtl_instance)
+            shim_lines.append(f"    {module}_gls_rtl {'#(' + passing + ') ' if passing else ''}u_rtl (.*);")
         shim_lines.append("  end")
         shim_lines.append("endmodule")
         shim_lines.append("")
-        expected.extend(("netlist", split_name(name)[1]) for name in names)
 
     for name in reverse:
-        module, path_below = split_name(name)
+        module = split_name(name)[0]
         _, _, _, _, rtl_ports = rtl_header(module)
         widths = netlist_widths(netlist.ports[name])
-        rule = instance_rule(path_below)
-        parameters = rule[1] if rule else ""
+        modules = [other for other in netlist.order if other != GLUE and split_name(other)[0] == module]
+        rules = {instance_rule(path) for path in netlist.paths[name]}
+        if len(modules) > 1 or rules != {None}:
+            parameters = rule_of(netlist, name, modules)[1]
+        else:
+            parameters = ""
         target = f"{module}_gls_rtl" if module in forward else module
         shim_lines.append(f"module {escaped(name)}(")
         shim_lines.append("    " + ",\n    ".join(widths) + "\n);")
@@ -320,34 +301,29 @@ def prepare(netlist, group, out):
         shim_lines.append(f"  initial $display(\"gls-parts: rtl %m {name}\");")
         shim_lines.append("endmodule")
         shim_lines.append("")
-        expected.append(("rtl", path_below))
+        expected.extend(("rtl", instance) for instance in netlist.paths[name])
 
-    # The netlist modules of the selected parts, twins named after their first
+    # The netlist modules of the selected parts. Verilator would schedule every
+    # instance of a shared part on its own, so a shared part is verilated once
+    # as a hierarchical block.
     netlist_path = os.path.join(out, "parts_netlist.v")
     macros = set()
-    keep = {name for name in selected if name not in netlist.twins}
+    hierarchical = False
     with open(netlist.path, encoding="utf-8") as reader, open(netlist_path, "w", encoding="utf-8") as writer:
         copying = False
         for line in reader:
             if line.startswith("module "):
                 name = gls_prep.module_name(line).lstrip("\\")
-                copying = name in keep
+                copying = name in selected
                 if copying and name == GLUE:
                     line = "module tmk_top_netlist" + line[len("module tmk_top"):]
-                if copying and netlist.twins_of(name):
-                    # A part that stands for its twins is kept out of
-                    # inlining, so that the C++ holds its logic once. Verilator
-                    # still schedules every instance, so its memory grows with
-                    # the instances all the same.
+                if copying and netlist.shared(name):
                     gls_prep.copy_header(line, reader, writer)
-                    writer.write("/*verilator no_inline_module*/\n")
+                    writer.write("/*verilator hier_block*/\n")
+                    hierarchical = True
                     continue
             if not copying:
                 continue
-            words = line.split(None, 1)
-            # A twin left in RTL keeps its own name for its reverse shim
-            if words and words[0].lstrip("\\") in netlist.twins and words[0].lstrip("\\") in selected:
-                line = line.replace(words[0], escaped(netlist.twins[words[0].lstrip("\\")]).rstrip(), 1)
             macro = gls_prep.MACRO_PATTERN.match(line)
             if macro:
                 macros.add((macro.group(1), int(macro.group(2)), int(macro.group(3))))
@@ -367,7 +343,8 @@ def prepare(netlist, group, out):
 
     with open(os.path.join("rtl", "tmk.f"), encoding="utf-8") as reader:
         rtl_files = [line.split("//")[0].strip() for line in reader]
-    sources = [path for path in rtl_files if path and path not in replaced]
+    sources = ["--hierarchical"] if hierarchical else []
+    sources += [path for path in rtl_files if path and path not in replaced]
     sources += [os.path.join(out, name) for name in ("rtl_copies.sv", "shims.sv", "parts_netlist.v", "fakeram.v")]
     if GLUE in selected:
         sources.append(os.path.join(out, "tmk_top.v"))
@@ -375,7 +352,7 @@ def prepare(netlist, group, out):
         writer.writelines(path + "\n" for path in sources)
     with open(os.path.join(out, "expected.txt"), "w", encoding="utf-8") as writer:
         writer.writelines(f"{kind} {path}\n" for kind, path in expected)
-    cells = sum(netlist.cells[name] for name in keep)
+    cells = sum(netlist.cells[name] for name in selected)
     with open(os.path.join(out, "group.txt"), "w", encoding="utf-8") as writer:
         writer.write(f"{cells} {' '.join(group)}\n")
     return cells
@@ -480,18 +457,15 @@ def main():
         netlist = Netlist(sys.argv[2])
         budget = int(sys.argv[3])
         groups = plan_groups(netlist, budget)
-        distinct = netlist.distinct()
         with open(sys.argv[4], "w", encoding="utf-8") as writer:
             for group in groups:
                 writer.write(" ".join(group) + "\n")
-        total = sum(netlist.cells.values())
-        print(f"gls-parts: {len(netlist.order)} parts, {len(distinct)} distinct, {total} cells, "
-              f"{sum(netlist.cells[name] for name in distinct)} distinct cells, {len(groups)} groups "
-              f"of at most {budget} cells")
-        for first in distinct:
-            twins = netlist.twins_of(first)
-            if twins:
-                print(f"gls-parts: {first} stands for {len(twins)} twins")
+        total = sum(netlist.cells[name] * len(netlist.paths[name]) for name in netlist.order)
+        print(f"gls-parts: {len(netlist.order)} parts, {total} cells, "
+              f"{sum(netlist.cells.values())} distinct cells, {len(groups)} groups of at most {budget} cells")
+        for name in netlist.order:
+            if netlist.shared(name):
+                print(f"gls-parts: {name} is shared by {len(netlist.paths[name])} instances")
         for number, group in enumerate(groups, 1):
             print(f"gls-parts: group {number}: {sum(netlist.cells[name] for name in group)} cells, "
                   f"{' '.join(group)}")
