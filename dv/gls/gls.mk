@@ -160,6 +160,12 @@ GLS_PARTS_OPT ?= -O0
 GLS_PARTS_FLAGS := $(subst -std=c++17 -O1 ,-std=c++17 $(GLS_PARTS_OPT) , \
   $(filter-out --build -j $(HARNESS_BUILD_JOBS),$(HARNESS_VFLAGS))) -Wno-style
 GLS_PARTS_MAKEFLAGS := OPT_FAST=$(GLS_PARTS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_PARTS_OPT)
+# A part that synthesis mapped once for several instances is verilated once as
+# a library, because Verilator would schedule each of its instances on its own.
+# The hierarchical mode of Verilator does the same, but its first pass stays
+# resident with the whole group parsed and took 1.8 GB for one vertical lane.
+GLS_LIBRARY_FLAGS := --cc --threads 1 --x-initial unique --x-assign unique -Wno-fatal -Wno-style \
+  -CFLAGS "-std=c++17 $(GLS_PARTS_OPT)"
 
 .PHONY: netlist-test-parts netlist-test-part
 
@@ -177,16 +183,25 @@ $(GLS_PARTS_DIR)/groups.txt: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),
 netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
 	@rm -rf $(GLS_PART_DIR)
 	@python3 dv/gls/gls_parts.py prep $(GLS_NETLIST) $(GLS_PARTS_GROUPS) $(GLS_PART) $(GLS_PART_DIR)
+	@while read library; do dir=$(GLS_PART_DIR)/$$library; \
+	  python3 dv/gls/gls_parts.py run $$dir.usage $(GLS_PARTS_MEMORY) -- nice -n 10 $(VERILATOR) $(GLS_LIBRARY_FLAGS) \
+	    --lib-create $$library --top-module $$library --Mdir $$dir $$dir.v $(GLS_PART_DIR)/fakeram.v \
+	    $(GLS_DIR)/cells_liberty.v > $$dir.log 2>&1 \
+	  && python3 dv/gls/gls_parts.py run $$dir.compile.usage $(GLS_PARTS_MEMORY) -- nice -n 10 $(MAKE) \
+	    --no-print-directory -C $$dir -f V$$library.mk -j $(GLS_BUILD_JOBS) $(GLS_PARTS_MAKEFLAGS) >> $$dir.log 2>&1 \
+	  || { grep -E "%Error|error|gls-parts" $$dir.log | head -20; \
+	    echo "netlist-test-part: FAIL group $(GLS_PART) library $$library, $$(cat $$dir.usage $$dir.compile.usage 2>/dev/null)"; exit 1; }; \
+	  echo "netlist-test-part: library $$library, Verilator $$(cut -d' ' -f1-8 $$dir.usage)," \
+	    "C++ $$(cut -d' ' -f1-8 $$dir.compile.usage)"; \
+	done < $(GLS_PART_DIR)/libraries.txt
 	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/verilate.usage $(GLS_PARTS_MEMORY) -- \
 	  nice -n 10 $(VERILATOR) $(GLS_PARTS_FLAGS) --Mdir $(GLS_PART_DIR)/obj -o $(CURDIR)/$(GLS_PART_DIR)/tmk_harness \
 	  -f $(GLS_PART_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_PART_DIR)/verilate.log 2>&1 \
 	  || { grep -E "%Error|gls-parts" $(GLS_PART_DIR)/verilate.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) Verilator, $$(cat $(GLS_PART_DIR)/verilate.usage)"; exit 1; }
-	@# A group with a shared part builds it as a hierarchical block first
-	@[ -f $(GLS_PART_DIR)/obj/Vtmk_tb_hier.mk ] && target="-f Vtmk_tb_hier.mk hier_build" || target="-f Vtmk_tb.mk"; \
-	  python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/compile.usage $(GLS_PARTS_MEMORY) -- \
-	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_PART_DIR)/obj $$target -j $(GLS_BUILD_JOBS) \
+	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/compile.usage $(GLS_PARTS_MEMORY) -- \
+	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_PART_DIR)/obj -f Vtmk_tb.mk -j $(GLS_BUILD_JOBS) \
 	  $(GLS_PARTS_MAKEFLAGS) > $(GLS_PART_DIR)/compile.log 2>&1 \
 	  || { grep -E "error" $(GLS_PART_DIR)/compile.log | head -20; \
 	    echo "netlist-test-part: FAIL group $(GLS_PART) C++ compile, $$(cat $(GLS_PART_DIR)/compile.usage)"; exit 1; }

@@ -237,6 +237,11 @@ def prepare(netlist, group, out):
         if name not in netlist.cells:
             fail(f"{name} is not a part of {netlist.path}")
     selected = set(group)
+    # Verilator would schedule every instance of a shared part on its own, so
+    # a shared part is verilated once as a library, named after its RTL module
+    libraries = {name: split_name(name)[0] + "_gls_netlist" for name in group if netlist.shared(name)}
+    if len(set(libraries.values())) != len(libraries):
+        fail(f"two shared parts of one RTL module in group {' '.join(group)}")
 
     # A selected part under an RTL parent needs a forward shim, under a netlist
     # parent it is used by name. Unselected children of a selected parent need
@@ -266,7 +271,7 @@ def prepare(netlist, group, out):
             widths = netlist_widths(netlist.ports[name])
             condition = rule_of(netlist, name, modules)[0] if len(modules) > 1 else "1"
             shim_lines.append(f"  {'end else ' if index else ''}if ({condition}) begin : gen_gls_netlist_{index}")
-            shim_lines.append(f"    {escaped(name)} u_netlist (")
+            shim_lines.append(f"    {libraries.get(name, escaped(name))} u_netlist (")
             shim_lines.append("        " + ",\n        ".join(port_connections(rtl_ports, widths, name)))
             shim_lines.append("    );")
             shim_lines.append(f"    initial $display(\"gls-parts: netlist %m {name}\");")
@@ -303,33 +308,38 @@ def prepare(netlist, group, out):
         shim_lines.append("")
         expected.extend(("rtl", instance) for instance in netlist.paths[name])
 
-    # The netlist modules of the selected parts. Verilator would schedule every
-    # instance of a shared part on its own, so a shared part is verilated once
-    # as a hierarchical block.
-    netlist_path = os.path.join(out, "parts_netlist.v")
+    # The netlist modules of the selected parts, each shared part in a file of
+    # its own
     macros = set()
-    hierarchical = False
-    with open(netlist.path, encoding="utf-8") as reader, open(netlist_path, "w", encoding="utf-8") as writer:
+    files = {name: os.path.join(out, "parts_netlist.v") for name in selected}
+    files.update({name: os.path.join(out, f"{library}.v") for name, library in libraries.items()})
+    writers = {path: open(path, "w", encoding="utf-8")
+               for path in set(files.values()) | {os.path.join(out, "parts_netlist.v")}}
+    with open(netlist.path, encoding="utf-8") as reader:
         copying = False
         for line in reader:
             if line.startswith("module "):
                 name = gls_prep.module_name(line).lstrip("\\")
                 copying = name in selected
+                if copying:
+                    writer = writers[files[name]]
                 if copying and name == GLUE:
                     line = "module tmk_top_netlist" + line[len("module tmk_top"):]
-                if copying and netlist.shared(name):
-                    gls_prep.copy_header(line, reader, writer)
-                    writer.write("/*verilator hier_block*/\n")
-                    hierarchical = True
-                    continue
+                elif copying and name in libraries:
+                    line = f"module {libraries[name]} " + line[len("module ") + len(escaped(name)):].lstrip()
             if not copying:
                 continue
+            words = line.split(None, 1)
+            if words and words[0].lstrip("\\") in libraries:
+                line = line.replace(words[0], libraries[words[0].lstrip("\\")], 1)
             macro = gls_prep.MACRO_PATTERN.match(line)
             if macro:
                 macros.add((macro.group(1), int(macro.group(2)), int(macro.group(3))))
             writer.write(line)
             if line.startswith("endmodule"):
                 copying = False
+    for writer in writers.values():
+        writer.close()
 
     if GLUE in selected:
         replaced.add(os.path.join("rtl", "tmk_top.sv"))
@@ -343,11 +353,14 @@ def prepare(netlist, group, out):
 
     with open(os.path.join("rtl", "tmk.f"), encoding="utf-8") as reader:
         rtl_files = [line.split("//")[0].strip() for line in reader]
-    sources = ["--hierarchical"] if hierarchical else []
-    sources += [path for path in rtl_files if path and path not in replaced]
+    sources = [path for path in rtl_files if path and path not in replaced]
     sources += [os.path.join(out, name) for name in ("rtl_copies.sv", "shims.sv", "parts_netlist.v", "fakeram.v")]
     if GLUE in selected:
         sources.append(os.path.join(out, "tmk_top.v"))
+    for library in libraries.values():
+        sources += [os.path.join(out, library, f"{library}.sv"), os.path.abspath(os.path.join(out, library, f"lib{library}.a"))]
+    with open(os.path.join(out, "libraries.txt"), "w", encoding="utf-8") as writer:
+        writer.writelines(f"{library}\n" for library in libraries.values())
     with open(os.path.join(out, "sources.f"), "w", encoding="utf-8") as writer:
         writer.writelines(path + "\n" for path in sources)
     with open(os.path.join(out, "expected.txt"), "w", encoding="utf-8") as writer:
