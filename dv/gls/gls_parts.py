@@ -128,6 +128,7 @@ class Netlist:
                 fail(f"{name} is not at the instance path of its name")
 
     def shared(self, name):
+        """Whether synthesis mapped the part once for several instances."""
         return len(self.paths[name]) > 1
 
 
@@ -358,7 +359,9 @@ def prepare(netlist, group, out):
     if GLUE in selected:
         sources.append(os.path.join(out, "tmk_top.v"))
     for library in libraries.values():
-        sources += [os.path.join(out, library, f"{library}.sv"), os.path.abspath(os.path.join(out, library, f"lib{library}.a"))]
+        directory = os.path.join(out, library)
+        sources.append(os.path.join(directory, f"{library}.sv"))
+        sources.append(os.path.abspath(os.path.join(directory, f"lib{library}.a")))
     with open(os.path.join(out, "libraries.txt"), "w", encoding="utf-8") as writer:
         writer.writelines(f"{library}\n" for library in libraries.values())
     with open(os.path.join(out, "sources.f"), "w", encoding="utf-8") as writer:
