@@ -18,7 +18,7 @@ GLS_TIME := /usr/bin/time -v
 # simulated, a regular expression on the module name. With the gates and UDPs
 # of the ASAP7 models an unknown input never makes an output known, so a pass
 # with parts left unknown holds for the whole netlist. The 33 aggregation lanes
-# hold about 1 million of the 1.5 million cells, and Icarus needs about 6.5 kB
+# hold about 1 million of the 1.44 million cells, and Icarus needs about 6.5 kB
 # for every cell, so the whole netlist (GLS_X_UNKNOWN=) takes about 10 GB.
 GLS_X_UNKNOWN ?= tmk_[vh]agg_lane
 

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Simulation copy of the synthesized tmk_top with a port shim and fakeram models."""
-import hashlib
 import os
 import re
 import sys
@@ -47,30 +46,6 @@ def stub_body(header):
     return lines
 
 
-def module_twins(source):
-    """Modules whose text equals that of an earlier module but for the name, each
-    mapped to that earlier module (the horizontal lanes come out of synthesis alike)."""
-    first = {}
-    twins = {}
-    name = None
-    digest = None
-    with open(source, encoding="utf-8") as reader:
-        for line in reader:
-            if line.startswith("module "):
-                name = module_name(line)
-                digest = hashlib.sha256(line[len("module ") + len(name):].encode())
-            elif name is not None:
-                digest.update(line.encode())
-                if line.startswith("endmodule"):
-                    key = digest.hexdigest()
-                    if key in first:
-                        twins[name] = first[key]
-                    else:
-                        first[key] = name
-                    name = None
-    return twins
-
-
 def copy_netlist(source, target, stub):
     """Copies the netlist with tmk_top renamed and the modules that match stub left
     unknown, and returns the ports of tmk_top, the macros used and the modules stubbed."""
@@ -80,16 +55,8 @@ def copy_netlist(source, target, stub):
     in_top = False
     top_count = 0
     stub_lines = None
-    twins = module_twins(source)
     with open(source, encoding="utf-8") as reader, open(target, "w", encoding="utf-8") as writer:
         for line in reader:
-            if line.startswith("module ") and module_name(line) in twins:
-                while not line.startswith("endmodule"):
-                    line = next(reader)
-                continue
-            words = line.split(None, 1)
-            if words and words[0] in twins:
-                line = line.replace(words[0], twins[words[0]], 1)
             if stub_lines is not None:
                 if line.startswith("endmodule"):
                     writer.writelines(stub_body(stub_lines))
@@ -125,7 +92,7 @@ def copy_netlist(source, target, stub):
             writer.write(line)
     if top_count != 1:
         fail(f"{source}: {top_count} modules named tmk_top, expected one")
-    return ports, macros, stubbed, twins
+    return ports, macros, stubbed
 
 
 def group_ports(ports):
@@ -231,7 +198,7 @@ def main():
     if not os.path.exists(netlist):
         fail(f"{netlist}: netlist missing, run make synth first or set GLS_NETLIST")
     os.makedirs(out, exist_ok=True)
-    ports, macros, stubbed, twins = copy_netlist(netlist, os.path.join(out, "netlist.v"), stub)
+    ports, macros, stubbed = copy_netlist(netlist, os.path.join(out, "netlist.v"), stub)
     if stub and not stubbed:
         fail(f"no module matches '{stub}'")
     with open(os.path.join(out, "stubbed.txt"), "w", encoding="utf-8") as writer:
@@ -242,7 +209,7 @@ def main():
     write_shim(os.path.join(out, "tmk_top.v"), ports)
     write_macros(os.path.join(out, "fakeram.v"), macros)
     print(f"gls: {netlist} prepared, {len(ports)} ports, macros {' '.join(sorted(m[0] for m in macros)) or 'none'}, "
-          f"{len(twins)} modules shared with a twin, {len(stubbed)} modules with unknown outputs")
+          f"{len(stubbed)} modules with unknown outputs")
 
 
 if __name__ == "__main__":
