@@ -42,6 +42,21 @@ ifeq ($(UNIT),tmk_sel_ring)
 export VERILOG_TOP_PARAMS = FifoDepth 8
 endif
 
+# The parts of tmk_post likewise, with the depths that tmk_post gives them.
+# tmk_post_lr holds tmk_post_delay, and the plane at its defaults is the
+# disparity plane.
+ifeq ($(UNIT),tmk_post_median)
+export VERILOG_TOP_PARAMS = FifoDepth 6
+endif
+
+# The parts of tmk_tcache take stage types that tmk_tcache derives from Cfg,
+# which VERILOG_TOP_PARAMS cannot set. Each is laid out under a wrapper in
+# this folder that gives it the same types as the left tile cache. The
+# wrappers are in no RTL file list.
+ifneq ($(filter tmk_tcache_%_layout,$(UNIT)),)
+export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/tmk_tcache_layout_pkg.sv $(TMK_ROOT)/syn/pnr/$(UNIT).sv
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -1,0 +1,56 @@
+// Layout top of the tag stage of the left tile cache
+module tmk_tcache_tag_layout
+  import tmk_pkg::*;
+  import tmk_tcache_layout_pkg::*;
+#(
+    parameter logic        Right     = 1'b0,
+    parameter int unsigned FifoDepth = Cfg.LeftFifoDepth
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      flush_i,
+    input  tmk_sample_t                               sample_i,
+    input  logic                                      sample_valid_i,
+    output logic                                      sample_pop_o,
+    output entry_t                                    entry_o,
+    output logic                                      entry_push_o,
+    input  logic                                      entry_full_i,
+    output miss_t       [    Banks-1:0]               miss_o,
+    output logic        [    Banks-1:0]               miss_push_o,
+    input  logic        [    Banks-1:0]               miss_full_i,
+    input  logic        [    Banks-1:0]               release_valid_i,
+    input  logic        [    Banks-1:0][SetWidth-1:0] release_set_i,
+    input  logic        [    Banks-1:0][WayWidth-1:0] release_way_i,
+    input  logic                                      fill_done_i,
+    input  logic        [LineWidth-1:0]               fill_line_i,
+    output logic        [    Lines-1:0]               filled_o
+);
+
+  tmk_tcache_tag #(
+      .Cfg      (Cfg),
+      .Right    (Right),
+      .FifoDepth(FifoDepth),
+      .entry_t  (entry_t),
+      .miss_t   (miss_t)
+  ) u_tag (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .sample_i       (sample_i),
+      .sample_valid_i (sample_valid_i),
+      .sample_pop_o   (sample_pop_o),
+      .entry_o        (entry_o),
+      .entry_push_o   (entry_push_o),
+      .entry_full_i   (entry_full_i),
+      .miss_o         (miss_o),
+      .miss_push_o    (miss_push_o),
+      .miss_full_i    (miss_full_i),
+      .release_valid_i(release_valid_i),
+      .release_set_i  (release_set_i),
+      .release_way_i  (release_way_i),
+      .fill_done_i    (fill_done_i),
+      .fill_line_i    (fill_line_i),
+      .filled_o       (filled_o)
+  );
+
+endmodule
