@@ -87,7 +87,7 @@ void test_config_reset() {
       {tmk::reg::kFrameWidth, 1280}, {tmk::reg::kFrameHeight, 800},  {tmk::reg::kNdisp, 128},
       {tmk::reg::kOutside, 1},       {tmk::reg::kSrcLyStride, 1280}, {tmk::reg::kMeshLStride, 704},
       {tmk::reg::kMeshRStride, 704}, {tmk::reg::kOutDispStride, 2560}, {tmk::reg::kOutConfStride, 1280},
-      {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 0},
+      {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 1},
       {tmk::reg::kLrCtrl, 0x101},    {tmk::reg::kPostCtrl, 0x3},     {tmk::reg::kConfCtrl, 0},
       {tmk::reg::kCensusPoint0, 0xD0E}, {tmk::reg::kCensusPoint0 + 12, 0x003},
       {tmk::reg::kCensusPoint0 + 20, 0x302}, {tmk::reg::kCensusPoint0 + 24, 0},
@@ -498,6 +498,40 @@ void test_selection() {
     CHECK_EQ(tmk::select_disparity(gain, h, 3).confidence, 255);
   }
   {
+    // Ties, the exact limit on both sides and a missing second cost
+    auto fails = [&](const uint64_t* h, int dmax, uint32_t ratio) {
+      tmk::Config c = config;
+      c.uniqueness = ratio;
+      return tmk::select_disparity(c, h, dmax).unique_fail;
+    };
+    const uint64_t zeros[] = {0, 0, 0};
+    CHECK(!fails(zeros, 2, 0));
+    CHECK(fails(zeros, 2, 1));
+    CHECK(fails(zeros, 2, 255));
+    const uint64_t tie[] = {7, 9, 7, 40};
+    CHECK(!fails(tie, 3, 0));
+    CHECK(fails(tie, 3, 1));
+    CHECK(fails(tie, 3, 128));
+    CHECK(fails(tie, 3, 255));
+    // 256 * 200 = 200 * 256 at r = 56, and 201 * 256 is above it at r = 55
+    const uint64_t limit[] = {200, 500, 256, 900};
+    CHECK(!fails(limit, 3, 0));
+    CHECK(!fails(limit, 3, 55));
+    CHECK(fails(limit, 3, 56));
+    CHECK(fails(limit, 3, 57));
+    // 256 * 1 = 1 * 256 at r = 255, and a zero best cost passes below a nonzero second
+    const uint64_t top_ratio[] = {1, 700, 256};
+    CHECK(!fails(top_ratio, 2, 254));
+    CHECK(fails(top_ratio, 2, 255));
+    const uint64_t zero_best[] = {0, 3, 1};
+    CHECK(!fails(zero_best, 2, 255));
+    const uint64_t single[] = {4, 4};
+    CHECK(!fails(single, 1, 1));
+    CHECK(!fails(single, 1, 255));
+    const uint64_t one[] = {0};
+    CHECK(!fails(one, 0, 255));
+  }
+  {
     const uint64_t two[] = {5, 3};
     tmk::Config strict = config;
     strict.uniqueness = 255;
@@ -628,6 +662,7 @@ void test_shifted_texture() {
   }
   tmk::Config loose = config;
   loose.lr_enable = false;
+  loose.uniqueness = 0;
   tmk::FrameResult cut_result = tmk::run_source(loose, cut);
   CHECK_EQ(cut_result.right_outside[cut_result.index(29, 0)], 0);
   CHECK_EQ(cut_result.right_outside[cut_result.index(30, 0)], 1);
@@ -645,7 +680,8 @@ void test_shifted_texture() {
   CHECK(rule);
   CHECK(matched_inside > 0);
 
-  // The left-right check off and the median off leave the refined plane as the output
+  // The uniqueness test, the left-right check and the median off leave the refined plane as the output
+  config.uniqueness = 0;
   config.lr_enable = false;
   config.median_enable = false;
   tmk::FrameResult raw = tmk::run_source(config, source);
@@ -778,8 +814,8 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
         // Half away from zero, worked in doubles; the sums here are far below 2^40
         value += offset < 0 ? -std::floor(-offset + 0.5) : std::floor(offset + 0.5);
       }
-      bool invalid = (second && 256 * c1 > (256 - config.uniqueness) * c2) || r.left_invalid[idx(x, y)] ||
-                     r.right_invalid[idx(x - best, y)] ||
+      bool unique_fail = config.uniqueness != 0 && second && 256 * c1 >= (256 - config.uniqueness) * c2;
+      bool invalid = unique_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - best, y)] ||
                      (config.lr_enable && static_cast<uint32_t>(std::abs(best - out.right[idx(x - best, y)])) >
                                               config.lr_threshold);
       out.winner[idx(x, y)] = best;
@@ -1046,6 +1082,35 @@ void test_accuracy_checks() {
   CHECK_EQ(other_seed.check(0).size(), 1);
   tmk::AccuracyTable empty({"tested", "double model"});
   CHECK(!empty.check(0).empty());
+
+  // Tuning scene set, apart from the accuracy set
+  std::vector<tmk::TuningScene> tuning = tmk::tuning_scenes();
+  CHECK(tmk::tuning_scenes_in_accuracy_set().empty());
+  CHECK_EQ(tuning.size(), 4 * tmk::kTuningScenesPerKind);
+  CHECK(tmk::kTuningScenesPerKind >= 2);
+  bool apart = true;
+  bool distinct = true;
+  bool accuracy_shape = true;
+  int per_kind[4] = {};
+  for (size_t k = 0; k < tuning.size(); ++k) {
+    const tmk::SceneParams& params = tuning[k].params;
+    for (const tmk::SceneParams& held : scenes) apart = apart && !tmk::same_scene(params, held);
+    for (size_t j = 0; j < k; ++j) {
+      distinct = distinct && !tmk::same_scene(params, tuning[j].params) && tuning[j].name != tuning[k].name;
+    }
+    accuracy_shape = accuracy_shape && params.width == 320 && params.height == 240 && params.levels == 64 &&
+                     params.left_mesh == tmk::MeshKind::kIdentity && params.right_mesh == tmk::MeshKind::kIdentity;
+    for (int kind = 0; kind < 4; ++kind) per_kind[kind] += params.kind == scenes[kind].kind;
+  }
+  CHECK(apart);
+  CHECK(distinct);
+  CHECK(accuracy_shape);
+  for (int kind = 0; kind < 4; ++kind) CHECK_EQ(per_kind[kind], tmk::kTuningScenesPerKind);
+  CHECK(tuning[4].name == "steps-2");
+  CHECK_EQ(tuning[4].params.seed, tmk::kTuningSceneSeed + tmk::kTuningKindSeedStep + 1);
+  tmk::SceneParams copied = tuning[0].params;
+  copied.seed = scenes[0].seed;
+  CHECK(tmk::same_scene(copied, scenes[0]));
 }
 
 // Speed of a 1280x96 frame at 128 levels
