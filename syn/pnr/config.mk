@@ -57,6 +57,14 @@ ifneq ($(filter tmk_tcache_%_layout,$(UNIT)),)
 export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/tmk_tcache_layout_pkg.sv $(TMK_ROOT)/syn/pnr/$(UNIT).sv
 endif
 
+# tmk_lbuf is almost all macro area, so at the shared utilization most of its
+# core would be empty and its die would be the largest of all units. It takes
+# a utilization of its own, which still leaves room for the macro halos and
+# for the routing channels along the macro pins.
+ifeq ($(UNIT),tmk_lbuf)
+export CORE_UTILIZATION = 60
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
