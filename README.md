@@ -180,9 +180,12 @@ shipping configuration, with `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`
 at 2,500 ps, and `tools/pnr_check.py` reads the figures from the flow's
 reports. A unit passes when every net is routed with 0 router DRC violations
 and has no negative setup slack at the slow corner (WC) and no negative hold
-slack at the fast corner (BC). `tmk_sel` is above what one run holds, so its
-four parts are laid out instead. Cells and area count logic cells and macros,
-without fill, tap and decap cells.
+slack at the fast corner (BC). `tmk_sel`, `tmk_cwgt`, `tmk_post` and
+`tmk_tcache` are above what one run holds, so their parts are laid out
+instead, each with the parameters that its unit gives it. Cells and area count
+logic cells and macros, without fill, tap and decap cells. The RTL column
+gives the commit of the clone that ran the layout, or says that the row was
+measured on an earlier tree.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -190,23 +193,56 @@ without fill, tap and decap cells.
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | this tree |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | this tree |
-| `tmk_tcache` (one, with its macros) | | | | | | | not run | |
-| `tmk_lbuf` (with its macros) | | | | | | | not run | |
-| `tmk_cwgt` | | | | | | | not run | |
-| `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, unit RTL unchanged since, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
+| `tmk_tcache_tag` (left cache) | | | | | | | not run | |
+| `tmk_tcache_data` (left cache, with its 16 macros) | | | | | | | not run | |
+| `tmk_tcache_miss` (left cache) | | | | | | | not run | |
+| `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
+| `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
+| `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05 |
+| `tmk_cwgt_weight` | | | | | | | not run | |
+| `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | this tree |
-| `tmk_post` | | | | | | | not run | |
+| `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc |
+| `tmk_post_median` (with its 10 macros) | | | | | | | not run | |
+| `tmk_post_plane` (disparity plane) | | | | | | | not run | |
+| `tmk_post` write-manager logic | | | | | | | not run | |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | this tree |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | this tree |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | this tree |
-| `tmk_sel_finish` | 8,002 | 1,325 | 42.2% | +1,132 | +25.6 | 0 | pass | measured earlier, unit RTL unchanged since |
+| `tmk_sel_finish` | 9,776 | 1,565 | 41.5% | +1,076 | +22.4 | 0 | pass | 149b802 |
 
 "Measured earlier, unit RTL unchanged since" means that the source files of
 the unit and of every module it instantiates are the same in this tree, and
-that the SDC differs at most in the parameters of other units. The whole-block area, the
-sum of the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted
-sixteen times, is not formed while units have no layout. The sum of the
-synthesized units is in the `make synth` row.
+that the SDC differs at most in the parameters of other units. A commit in the
+RTL column is the commit of the clone that ran the layout.
+
+`tmk_cwgt` is laid out as its two parts. `tmk_post` is laid out as
+`tmk_post_lr`, which holds `tmk_post_delay`, `tmk_post_median` and the
+disparity instance of `tmk_post_plane`. The confidence instance differs only
+in its pixel width (`PixelBytes` 1 against 2). The parts of the left tile
+cache, the one with the deeper sample FIFO, take stage types that
+`tmk_tcache` derives from its configuration, and a top-level parameter cannot
+set a type. Each part therefore runs under a layout wrapper in `syn/pnr/` that
+instantiates it with the same types (`make pnr
+PNR_UNIT=tmk_tcache_tag_layout`, and likewise `_data_`, `_miss_` and
+`_fifo_`, the last holding the input and sample FIFOs of `tmk_tcache`). The
+wrappers copy the two types field for field from `tmk_tcache`, and their port
+widths match the instances in `tmk_tcache`. `tmk_lbuf` is 98% macro area, so
+it takes a core utilization of 60% instead of the shared 40%.
+
+Three pieces have no layout. After the flow's synthesis `tmk_cwgt_weight` has
+61,601 cells and `tmk_lbuf` 52,931 with its 104 macros, both above the 40,000
+cells that one run holds. No parameter brings them under it, because their
+logic is sized by the window sizes in `tmk_pkg`, which no top-level parameter
+sets. At 1.8 GB plus 0.27 GB per thousand routed
+components, their detailed routing would need about 18 GB and 16 GB. The
+write-manager logic of `tmk_post` (AW selection, the order queue, the W beats,
+B responses and frame done) sits in `tmk_post` itself beside its parts, so it
+cannot be laid out apart from them, and `tmk_post` whole is above 40,000
+cells (the disparity plane alone has 24,253 after the flow's synthesis). The whole-block area, the sum of the
+unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
+times, is therefore not formed. The sum of the synthesized units is in the
+`make synth` row.
 
 `.ci/run` passed on a clean clone with an empty HOME in 2,947 s, while one
 unit layout, a whole-design synthesis and the placement of another unit ran
