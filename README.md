@@ -195,7 +195,7 @@ measured on an earlier tree.
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | this tree |
 | `tmk_tcache_tag` (left cache) | | | | | | | not run | |
 | `tmk_tcache_data` (left cache, with its 16 macros) | | | | | | | not run | |
-| `tmk_tcache_miss` (left cache) | | | | | | | not run | |
+| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c |
 | `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05 |
@@ -224,23 +224,29 @@ cache, the one with the deeper sample FIFO, take stage types that
 `tmk_tcache` derives from its configuration, and a top-level parameter cannot
 set a type. Each part therefore runs under a layout wrapper in `syn/pnr/` that
 instantiates it with the same types (`make pnr
-PNR_UNIT=tmk_tcache_tag_layout`, and likewise `_data_`, `_miss_` and
-`_fifo_`, the last holding the input and sample FIFOs of `tmk_tcache`). The
-wrappers copy the two types field for field from `tmk_tcache`, and their port
-widths match the instances in `tmk_tcache`. `tmk_lbuf` is 98% macro area, so
-it takes a core utilization of 60% instead of the shared 40%.
+PNR_UNIT=tmk_tcache_miss_layout`, and likewise `_tag_`, `_data_` and `_fifo_`,
+the last holding the input and sample FIFOs of `tmk_tcache`). The wrappers
+copy the two types field for field from `tmk_tcache`, and their port widths
+match the instances in `tmk_tcache`. `tmk_lbuf` is 98% macro area, so it
+takes a core utilization of 60% instead of the shared 40%. Its floorplan at
+60%, with all 104 macros placed, was taken through the flow's floorplan step
+only.
 
-Three pieces have no layout. After the flow's synthesis `tmk_cwgt_weight` has
-61,601 cells and `tmk_lbuf` 52,931 with its 104 macros, both above the 40,000
-cells that one run holds. No parameter brings them under it, because their
-logic is sized by the window sizes in `tmk_pkg`, which no top-level parameter
-sets. At 1.8 GB plus 0.27 GB per thousand routed
-components, their detailed routing would need about 18 GB and 16 GB. The
-write-manager logic of `tmk_post` (AW selection, the order queue, the W beats,
-B responses and frame done) sits in `tmk_post` itself beside its parts, so it
-cannot be laid out apart from them, and `tmk_post` whole is above 40,000
-cells (the disparity plane alone has 24,253 after the flow's synthesis). The whole-block area, the sum of the
-unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
+Rows marked "not run" have no layout. After the flow's synthesis
+`tmk_cwgt_weight` has 61,601 cells and `tmk_lbuf` 52,931 with its 104 macros,
+both above the 40,000 cells that one run holds. No parameter brings them
+under it, because their logic is sized by the window sizes in `tmk_pkg`,
+which no top-level parameter sets, and at 1.8 GB plus 0.27 GB per thousand
+routed components their detailed routing would need about 18 GB and 16 GB.
+The write-manager logic of `tmk_post` (AW selection, the order queue, the W
+beats, B responses and frame done) sits in `tmk_post` itself beside its parts,
+so it cannot be laid out apart from them, and `tmk_post` whole is above
+40,000 cells (the disparity plane alone has 24,253 after the flow's
+synthesis). The other parts marked "not run" are below 40,000 cells after the
+flow's synthesis (`tmk_tcache_tag_layout` 36,501, `tmk_post_plane` 24,253,
+`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data_layout` 12,629 with its
+macros, `tmk_post_median` 6,555 with its macros) and have not been run. The whole-block area, the sum of
+the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
 times, is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
 
