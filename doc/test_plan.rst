@@ -24,7 +24,8 @@ Running the tests
 ``make test-top`` builds the harness once into ``build/harness`` and runs
 ``dv/tests/list``. Each line names a test, the features it needs and its
 options. A test that needs a feature missing from ``dv/tests/features.txt`` is
-reported as not run, never as a pass. A test listed in
+reported as not run, never as a pass, and fails the list run, because a check
+that cannot run has checked nothing. A test listed in
 ``dv/tests/known_issues.txt`` still runs and is reported, but its failure does
 not fail the target. The log of each test is in ``build/harness/logs``.
 ``make full-frame`` runs one 1280 by 800 frame outside CI.
@@ -65,6 +66,8 @@ One test can be run by hand, for example::
      - ``all`` (disparity, validity and confidence), ``disp`` (disparity and validity) or ``none``
    * - ``--limit``, ``--accuracy``, ``--refine-check``
      - Throughput limit in cycles per pixel, the accuracy target, the refinement target
+   * - ``--expect-invalid-row``, ``--expect-gray``, ``--expect-unique``
+     - Checks of the output against the specification beside the model comparison (see `Uniqueness and margin checks`_ for the last two)
    * - ``--aborts``
      - The rounds of the ``held-abort`` scenario (see `Aborts with held reads`_)
    * - ``--seed``, ``--timeout``
@@ -154,10 +157,13 @@ Checks in every test
      - every good frame
 
 On a pixel mismatch the harness prints the first eight pixels with the
-configuration, seed, expected and actual values. For the first three it adds
-the model's intermediate values at that pixel (rectified values, census codes,
-``d1``, ``C1``, ``C2``, the right disparity, the pre-median value and the sums
-at both winners) and a guess of the stage that differs.
+configuration, seed, expected and actual values, and the model's outcome of
+the uniqueness test and of the margin test with the pixel's total weight
+``Wt``. For the first three it adds the model's intermediate values at that
+pixel (rectified values, census codes, ``d1``, ``C1``, ``C2``, both test
+outcomes with the ratio, the floor and ``Wt``, the right disparity, the
+pre-median value and the sums at both winners) and a guess of the stage that
+differs.
 
 Targets
 =======
@@ -211,20 +217,26 @@ far wider than the 31-pixel window, which no local matcher resolves. The target
 counts only the pixels that such a matcher gets wrong without marking them
 invalid.
 
-The reset value of ``UNIQUENESS`` was chosen on a tuning scene set that
-shares no scene with the accuracy scene set. It holds three scenes of each of
-the four kinds, at the same size and levels and with identity meshes, rendered
-from seeds 5000 to 5002 (slanted), 5010 to 5012 (steps), 5020 to 5022
-(periodic) and 5030 to 5032 (flat) by ``tuning_scenes`` in the renderer.
+The reset value of ``UNIQUENESS`` is chosen on a tuning scene set that
+shares no scene with the accuracy scene set. Its scenes have the four kinds of
+the accuracy set, the same size and levels and identity meshes, and
+``tuning_scenes`` in the renderer gives them next to ``accuracy_scenes``.
 ``make model-tuning`` runs the fixed-point model on this set with every other
-register at its reset value, for the ratios of a grid fixed before the first
-run (0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96 and 128), and fails when a
-tuning scene equals an accuracy scene. The rule takes the lowest
-ratio whose pooled bad rate meets the specification's 6% limit, so that the
-invalid share stays as low as the limit allows. It picked 1. The accuracy scene
-set was not used for the choice.
+register at its reset value, and it fails when a tuning scene equals an
+accuracy scene or when a register other than ``UNIQUENESS`` leaves its reset
+value. The accuracy scene set was used for neither of the two choices below.
 
-.. list-table:: Uniqueness sweep on the tuning scene set, fixed-point model, pooled percent of the non-occluded pixels (``make model-tuning``)
+First attempt, three scenes per kind
+------------------------------------
+
+The first attempt had three scenes of each kind, rendered from seeds 5000 to
+5002 (slanted), 5010 to 5012 (steps), 5020 to 5022 (periodic) and 5030 to 5032
+(flat), and only the ratio field. The sweep ran the ratios of a grid fixed
+before the first run (0, 1, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96 and 128). The
+rule took the lowest ratio whose pooled bad rate meets the specification's 6%
+limit, so that the invalid share stays as low as the limit allows. It picked 1.
+
+.. list-table:: First attempt, uniqueness ratio sweep on three scenes per kind, fixed-point model, pooled percent of the non-occluded pixels (``make model-tuning``)
    :header-rows: 1
 
    * - ``UNIQUENESS``
@@ -284,20 +296,268 @@ set was not used for the choice.
      - 31.55
      - 32.93
 
-At the chosen ratio ``make model-tuning`` also runs the double model, which has
+At the chosen ratio ``make model-tuning`` also ran the double model, which had
 a bad rate of 5.71% and an invalid share of 16.29% on the same set. The
-fixed-point model is 0.12 points below it in bad rate and 0.48 points above it
+fixed-point model was 0.12 points below it in bad rate and 0.48 points above it
 in invalid share. Most of the gain from ratio 0 to 1 is in the flat scenes
 (10.08% to 5.57% bad), where the best and the second cost often tie and a tie
-now fails the test at every nonzero ratio.
+fails the test at every nonzero ratio.
 
-With the reset value 1, ``make model-accuracy`` measures a pooled bad rate of
-6.57% for the fixed-point model and 6.89% for the double model on the accuracy
-scene set, so the specification's 6% limit is still missed there.
+With ratio 1, ``make model-accuracy`` measured a pooled bad rate of 6.57% for
+the fixed-point model and 6.89% for the double model on the accuracy scene set,
+so the specification's 6% limit was still missed there.
+
+Second attempt, eight scenes per kind
+-------------------------------------
+
+Three scenes per kind gave a choice with no margin for the spread between
+scenes of one kind. The set therefore grew to eight scenes per kind. The first three of
+each kind are kept, and five are added, so the kinds take the seeds 5000 to
+5007 (``slanted-1`` to ``slanted-8``), 5010 to 5017, 5020 to 5027 and 5030 to
+5037 (``flat-8``).
+
+The second attempt also has the margin test of the specification, so
+``make model-tuning`` sweeps both fields of ``UNIQUENESS`` over a grid fixed
+before the run: RATIO 1, 2, 4, 8, 16 and 32, at each of which a tie between
+``C1`` and ``C2`` fails, by FLOOR 0, 2, 4, 8, 12, 16, 24, 32, 48 and 64. Each
+tuning frame runs once, and the model's ``finish_frame`` applies every setting
+to its stored costs, so the sweep takes under two minutes. The rule is the
+first attempt's with two fields. Among the settings whose pooled bad rate meets
+the 6% limit, it takes the one with the lowest pooled invalid share, and a tie
+goes to the lower ratio and then to the lower floor.
+
+.. list-table:: Second attempt, pooled bad rate in percent by RATIO (rows) and FLOOR (columns), fixed-point model on the tuning scene set (``make model-tuning``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - RATIO
+     - 0
+     - 2
+     - 4
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - 1
+     - 5.76
+     - 5.47
+     - 5.14
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 2
+     - 5.67
+     - 5.47
+     - 5.14
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 4
+     - 5.52
+     - 5.38
+     - 5.13
+     - 4.48
+     - 3.92
+     - 3.43
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 8
+     - 5.21
+     - 5.13
+     - 4.97
+     - 4.46
+     - 3.91
+     - 3.42
+     - 2.64
+     - 2.09
+     - 1.42
+     - 1.02
+   * - 16
+     - 4.62
+     - 4.56
+     - 4.47
+     - 4.15
+     - 3.79
+     - 3.38
+     - 2.62
+     - 2.08
+     - 1.42
+     - 1.02
+   * - 32
+     - 3.61
+     - 3.56
+     - 3.50
+     - 3.28
+     - 3.05
+     - 2.83
+     - 2.40
+     - 1.99
+     - 1.38
+     - 0.99
+
+.. list-table:: Second attempt, pooled invalid share in percent by RATIO (rows) and FLOOR (columns), same runs
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - RATIO
+     - 0
+     - 2
+     - 4
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - 1
+     - 16.58
+     - 17.04
+     - 17.58
+     - 18.67
+     - 19.65
+     - 20.53
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 2
+     - 16.72
+     - 17.05
+     - 17.59
+     - 18.68
+     - 19.65
+     - 20.53
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 4
+     - 16.99
+     - 17.20
+     - 17.62
+     - 18.69
+     - 19.65
+     - 20.54
+     - 22.04
+     - 23.20
+     - 24.88
+     - 26.11
+   * - 8
+     - 17.54
+     - 17.67
+     - 17.92
+     - 18.75
+     - 19.69
+     - 20.57
+     - 22.06
+     - 23.21
+     - 24.88
+     - 26.11
+   * - 16
+     - 18.63
+     - 18.71
+     - 18.87
+     - 19.37
+     - 19.97
+     - 20.70
+     - 22.14
+     - 23.28
+     - 24.92
+     - 26.13
+   * - 32
+     - 20.72
+     - 20.78
+     - 20.88
+     - 21.20
+     - 21.56
+     - 21.93
+     - 22.73
+     - 23.59
+     - 25.13
+     - 26.31
+
+Every setting of the grid meets the limit on the tuning set, so every invalid
+share above took part in the rule. The lowest is 16.58% at ratio 1 and floor 0,
+which is also the setting with the highest bad rate (5.76%). The rule therefore
+chose ratio 1 and floor 0 again, and the reset value of ``UNIQUENESS`` stays
+0x0001. At that setting the double model has a bad rate of 5.93% and an invalid
+share of 16.19% on the tuning set, so the fixed-point model is 0.18 points
+below it in bad rate and 0.39 points above it in invalid share. The floor
+lowers the bad rate of the periodic and flat scenes at a lower cost in invalid
+pixels than a higher ratio does. For example floor 12 at ratio 1 gives 3.92%
+bad and 19.65% invalid, while ratio 32 at floor 0 gives 3.61% bad and 20.72%
+invalid. The rule does not weigh that, because it takes the least invalid
+setting that meets the limit, and the enlarged set still put the setting
+without a floor within the limit.
+
+With the reset value 0x0001 ``make model-accuracy`` measures the same figures
+as in the first attempt, because the setting is the same and a floor of 0
+never fails the margin test. The pooled bad rate is 6.57% for the fixed-point
+model and 6.89% for the double model, so the specification's 6% limit is
+missed on the accuracy scene set. Both margins to the double model hold (bad
+rate 0.32 points below it, invalid share 0.22 points above it).
 
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
+
+Uniqueness and margin checks
+============================
+
+Two options check the uniqueness and margin tests beyond the model comparison,
+so that a test of a rule cannot pass on a frame where the rule never acts.
+
+``--expect-gray`` reads every pixel of a uniform gray frame back from memory and
+requires the outcome that the specification's algorithm gives for it, worked
+out in the harness without the model. Every census code is 0 and every weight
+is ``w0``, the weight of distance 0, so a cost is 0 unless its match lies left
+of column 0, where it is ``N``. ``H(0)`` is 0, so ``d1 = 0`` and ``C1 = 0``.
+``C2`` is ``H(2)``. It is nonzero only while the window holds column 0 or 1,
+so it is ``2K`` up to ``x = 15``, ``K`` at ``x = 16`` and 0 from ``x = 17`` on,
+where ``K`` is ``N w0^2`` times the number of window rows inside the frame.
+With ``RATIO`` above 0 the pixels with ``x >= 17`` tie at 0 and
+fail the uniqueness test. ``Wt`` is ``w0^2`` times the rows and the columns of
+the window inside the frame, so the margin test fails at a pixel with
+``x >= 2`` when ``512 N m < f cols``, where ``m`` is 2, 1 or 0 as above and
+``cols`` is the number of window columns inside the frame. With ``FLOOR``
+above 0 that holds for every pixel with ``x >= 17``, and a large floor with
+few census points also fails some pixels with ``x`` from 2 to 16. A failing
+pixel must be 0xFFFF and every other pixel valid at disparity 0. Under
+``--compare all`` the confidence must be 255 at a valid pixel with ``x`` from
+2 to 16 (and ``w0`` above 0), and 0 elsewhere. The left-right check, the
+median and refinement cannot change this outcome. The check fails when a
+rendered source plane is not uniform or a mesh is not the identity.
+
+``--expect-unique`` recomputes both tests at every pixel from the model's
+``C1``, ``C2`` and ``Wt``, the ratio and the floor. It requires the model's
+outcome of each test to agree with its own rule (the model keeps the
+uniqueness test, ratio alone, apart from the margin test), and requires every
+pixel that fails either test to be 0xFFFF in memory (with confidence 0 under
+``--compare all``). The value names what the frame must contain. With ``ties``
+it must hold a failing tie (``C1 = C2``) and a failing tie at cost 0. With
+``ratio`` it must hold a failing pixel with ``C1 < C2`` and a pixel with a
+second cost that passes the uniqueness test. With ``margin`` it must hold a
+pixel that passes the uniqueness test and fails the margin test, and a pixel
+that passes both. The check fails when ``RATIO`` is 0 for ``ties`` or
+``ratio``, or ``FLOOR`` is 0 for ``margin``. Each checked frame prints its
+counts of ties, ties at 0, other failing pixels, passing pixels and pixels on
+the boundary ``256 C1 = (256 - r) C2``, and of margin failures, margin
+failures that pass the ratio, pixels passing both and pixels on the boundary
+``512 (C2 - C1) = f Wt``.
 
 Tests
 =====
@@ -306,10 +566,12 @@ Features name what the RTL must contain: ``regs`` (register file and
 sequencer), ``path`` (the first-release path: identity mesh, default census,
 both passes, winner-takes-all and the write manager), ``mesh`` (real
 rectification), ``census`` (programmable census and weights), ``refine``,
-``conf`` (uniqueness and confidence), ``lr``, ``median``, ``errors`` (error
+``conf`` (uniqueness, margin and confidence), ``lr``, ``median``, ``errors`` (error
 abort and recovery, software abort) and ``reset`` (reset in mid-frame). Tests on
 the first-release path set ``POST_CTRL`` and ``LR_CTRL`` to 0 and compare
-disparity and validity only.
+disparity and validity only. Every test whose features leave out ``conf`` sets
+``UNIQUENESS`` to 0 instead of relying on its reset value, so that the
+uniqueness and margin tests stay off in it.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +599,7 @@ disparity and validity only.
      - The smallest frame and range
    * - ``path_gray_uniform``
      - path
-     - Uniform gray frame, where every cost ties and the lowest disparity wins
+     - Uniform gray frame, where costs tie and the lowest disparity wins, with the uniqueness test off. Every pixel must be valid at disparity 0 (``--expect-gray``)
    * - ``path_left_edge_d128``
      - path
      - 64 columns at 128 levels, so most candidates reach left of column 0
@@ -403,10 +665,19 @@ disparity and validity only.
      - Repeated texture at 16 levels over 96 columns, so winners sit at 0 and at ``D - 1`` itself, where the output stays integer
    * - ``conf_gain_uniqueness``
      - path, conf
-     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel
+     - Uniqueness ratio 40 and confidence gain 3, compared on every pixel. Pixels with ``C1 < C2`` must both fail and pass the test (``--expect-unique ratio``)
    * - ``conf_gray_ties``
      - path, conf
-     - Uniqueness and confidence when every cost ties
+     - Uniform gray frame at ratio 10. Every pixel with ``x >= 17``, where ``C2`` ties ``C1`` at 0, must be invalid with confidence 0 and every other pixel valid at disparity 0 (``--expect-gray``), and the ties must fail (``--expect-unique ties``)
+   * - ``conf_flat_ties``
+     - path, refine, conf
+     - Flat patches wider than the window in a textured scene, 192 by 96 at 48 levels, ratio 4, refinement on. Ties between ``C1`` and ``C2``, some at cost 0, must fail the test and leave their pixels invalid (``--expect-unique ties``)
+   * - ``conf_margin_floor``
+     - path, conf
+     - Repeated texture, 96 by 48 at 48 levels, ratio 1 and floor 12 (``UNIQUENESS`` 0x0C01), gain 2, compared on every pixel. Both tests are recomputed at every pixel from the model's ``C1``, ``C2`` and ``Wt`` and the model must agree. Every pixel failing either test must be invalid with confidence 0, and the frame must hold a pixel that passes the ratio test and fails the margin test and one that passes both (``--expect-unique margin``)
+   * - ``conf_gray_margin``
+     - path, conf
+     - Uniform gray frame at ratio 10 and floor 255 (``UNIQUENESS`` 0xFF0A) with the default six census points. The outcome of ``--expect-gray`` at this floor leaves ``x`` from 2 to 8 valid, fails the margin test alone at ``x`` from 9 to 16 and both tests from ``x = 17`` on, and every pixel is read back against it. ``--expect-unique ties,margin`` must see failing ties at cost 0, margin failures that pass the ratio test and pixels that pass both
    * - ``lr_default_threshold``, ``lr_threshold_zero_d128``
      - path, lr
      - Left-right check at threshold 1, and at threshold 0 with 128 levels
@@ -424,7 +695,7 @@ disparity and validity only.
      - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
-     - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness, left-right, median, refinement and gain drawn from the seed (``--randomize``)
+     - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
    * - ``random_draw_108_w320_d128``
      - all but regs
      - The same draw at a fixed 320 columns and 128 levels
@@ -542,7 +813,11 @@ Random draws
 ``--width`` or ``--ndisp`` on the command line is kept instead of drawn. Half
 the draws turn the uniqueness test off, four in ten draw a ratio of 1 to 63
 and one in ten a ratio of 64 to 255, because a strict ratio leaves almost no
-pixel valid. The mesh of each camera is drawn with fixed weights out of ten,
+pixel valid. The margin floor is drawn apart from the ratio. Three draws in ten
+turn the margin test off, five draw a floor of 1 to 64 and two a floor of 65 to
+255, because a floor above 64 leaves few pixels valid. The floor is drawn after
+every other setting, so a seed draws the same frame as before the margin test
+existed except for its floor. The mesh of each camera is drawn with fixed weights out of ten,
 so that most frames keep most of their pixels valid:
 
 .. list-table::
@@ -610,9 +885,9 @@ build. ``make coverage`` builds the harness with ``--coverage-user``, so the
 bins land in the same coverage data files as the line and branch points, and
 runs the list without the two throughput strips.
 ``tools/coverage_report.py`` reads the merged file, prints every bin with its
-count and the tests that reached it, and fails when a bin of
-``dv/coverage/cover_bins.txt`` is empty or missing, when the data holds a bin
-that the list does not name, or when any line of the file does not parse.
+count, and fails when a bin of ``dv/coverage/cover_bins.txt`` is empty or
+missing, when the data holds a bin that the list does not name, or when any
+line of the file does not parse.
 
 Bins of ``sequencing_cover`` are sampled at every completed APB read, from the
 port alone, so they are reached only when the harness reads ``STATUS`` in the
@@ -643,6 +918,15 @@ build.
        value, so every cost ties
      - model
      - ``path_gray_uniform``, ``conf_gray_ties``
+   * - ``uniqueness_tie.failed``
+     - The uniqueness test is on and some pixel fails it with ``C1 = C2``
+     - model
+     - ``conf_gray_ties``, ``conf_flat_ties``
+   * - ``margin_over_ratio.failed``
+     - The uniqueness test is on and some pixel passes it but fails the margin
+       test
+     - model
+     - ``conf_margin_floor``, ``conf_gray_margin``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model

@@ -53,6 +53,8 @@ struct FrameFacts {
   bool gray_uniform = false;
   bool outside = false;
   bool outside_invalid = false;
+  bool unique_tie_fail = false;
+  bool margin_fail_ratio_pass = false;
 };
 
 class Env {

@@ -29,6 +29,16 @@ constexpr uint64_t kHoldWaitLimit = 4000;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
+// One output pixel as the block wrote it to memory
+uint16_t written_disparity(const tmk::Memory& memory, const tmk::Config& c, uint32_t x, uint32_t y) {
+  uint32_t address = c.out_disp_base + y * c.out_disp_stride + 2 * x;
+  return static_cast<uint16_t>(memory.read_byte(address) | (memory.read_byte(address + 1) << 8));
+}
+
+uint8_t written_confidence(const tmk::Memory& memory, const tmk::Config& c, uint32_t x, uint32_t y) {
+  return memory.read_byte(c.out_conf_base + y * c.out_conf_stride + x);
+}
+
 struct NamedRegister {
   const char* name;
   uint32_t offset;
@@ -278,6 +288,8 @@ class Test {
   std::vector<std::pair<int, int>> left_edge_probes(const tmk::Config& config) const;
   FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
   void check_invalid_row(const Plan& plan);
+  void check_gray(const Plan& plan);
+  void check_uniqueness(const Plan& plan, const tmk::FrameResult& model);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
   void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
              const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence);
@@ -315,6 +327,8 @@ class Test {
   tmk::Random random_;
   uint32_t seq_ = 0;
   int invalid_rows_checked_ = 0;
+  int gray_frames_checked_ = 0;
+  int uniqueness_frames_checked_ = 0;
   // Aborts of the held-abort scenario that met ARVALID waiting, or reads or
   // writes outstanding at the memory
   int aborts_on_held_ar_ = 0;
@@ -459,14 +473,21 @@ Plan Test::make_plan(int index) {
     c.median_enable = draw.range(0, 1);
     c.refine_enable = draw.range(0, 1);
     c.conf_gain = static_cast<uint32_t>(draw.range(0, 7));
+    // The margin floor is drawn last, so every earlier draw of a seed is the
+    // same as before it existed. A floor above 64 invalidates most pixels,
+    // so three draws in ten take 0, five take 1 to 64 and two take 65 to 255.
+    int64_t floor_pick = draw.range(0, 9);
+    c.margin_floor = floor_pick < 3   ? 0
+                     : floor_pick < 8 ? static_cast<uint32_t>(draw.range(1, 64))
+                                      : static_cast<uint32_t>(draw.range(65, 255));
   }
   place(plan);
   if (o_.randomize) {
     const tmk::Config& c = plan.config;
-    std::printf("frame %d drawn: %s, outside %u, census %u points, shift %u, uniqueness %u, lr %d/%u, median %d, "
-                "refine %d, gain %u\n",
+    std::printf("frame %d drawn: %s, outside %u, census %u points, shift %u, uniqueness ratio %u floor %u, lr %d/%u, "
+                "median %d, refine %d, gain %u\n",
                 index, describe(plan).c_str(), c.outside_policy, c.census_count, c.weight_shift, c.uniqueness,
-                c.lr_enable, c.lr_threshold, c.median_enable, c.refine_enable, c.conf_gain);
+                c.margin_floor, c.lr_enable, c.lr_threshold, c.median_enable, c.refine_enable, c.conf_gain);
   }
   return plan;
 }
@@ -666,6 +687,216 @@ void Test::check_invalid_row(const Plan& plan) {
   }
 }
 
+// The outcome of a uniform gray frame, worked out from the specification's
+// algorithm and read from memory, independent of the model. Every census code
+// is 0 and every weight is w0 = weight(0), so the only nonzero costs are the
+// N of columns c < d whose match lies left of column 0. With K = N w0^2 rows(y)
+// and lo = max(0, x - 15), the first column of the window, H(d) is
+// K max(0, d - lo), so d1 = 0, C1 = 0 and C2 = H(2) = K m with m = max(0, 2 - lo),
+// which is 2K up to x = 15, K at x = 16 and 0 from x = 17 on (or when w0 is 0).
+// The total weight is Wt = w0^2 rows(y) cols(x), so the margin test fails when
+// 512 N m < f cols(x), where cols(x) is the number of window columns inside
+// the frame. At any floor above 0 it fails on the ties from x = 17 on, and a
+// large floor at a small N also fails some pixels with x from 2 to 16. A valid
+// pixel with C2 above 0 has confidence 255, every other pixel 0. Neither the
+// left-right check (every dR is 0), the median nor refinement (d1 = 0) changes
+// this outcome.
+void Test::check_gray(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  const tmk::StereoFrame& f = plan.frame;
+  auto uniform = [](const tmk::Image8& image, size_t first, size_t step) {
+    for (size_t i = first; i < image.pixels.size(); i += step) {
+      if (image.pixels[i] != image.pixels[first]) {
+        return false;
+      }
+    }
+    return image.pixels.size() > first;
+  };
+  bool flat = uniform(f.left_y, 0, 1) && uniform(f.right_y, 0, 1) && uniform(f.left_uv, 0, 2) && uniform(f.left_uv, 1, 2);
+  const char* identity = tmk::mesh_kind_name(tmk::MeshKind::kIdentity);
+  if (!flat || plan.mesh_names[0] != identity || plan.mesh_names[1] != identity) {
+    env_.failures.fail(env_.cycle(), format("--expect-gray needs uniform source planes and identity meshes, %s has %s",
+                                            describe(plan).c_str(), flat ? "another mesh" : "a plane that is not uniform"));
+    return;
+  }
+  bool with_confidence = o_.compare == "all";
+  bool zero_weight = c.weight_table[0] == 0;
+  int64_t radius = tmk::kWindowRadius;
+  int64_t last_column = static_cast<int64_t>(c.width) - 1;
+  uint32_t invalid = 0;
+  uint32_t margin_only = 0;
+  uint32_t valid = 0;
+  uint32_t wrong = 0;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < c.width; ++x) {
+      int64_t column = x;
+      int64_t first = std::max<int64_t>(0, column - radius);
+      int64_t columns = std::min(last_column, column + radius) - first + 1;
+      int64_t left_columns = std::max<int64_t>(0, 2 - first);
+      bool second = x >= 2;
+      bool second_zero = zero_weight || left_columns == 0;
+      bool ratio_fails = c.uniqueness != 0 && second && second_zero;
+      bool margin_fails =
+          second && !zero_weight && 512 * int64_t{c.census_count} * left_columns < int64_t{c.margin_floor} * columns;
+      bool fails = ratio_fails || margin_fails;
+      uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
+      uint8_t expected_confidence = !fails && second && !second_zero ? 255 : 0;
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == expected && (!with_confidence || confidence == expected_confidence)) {
+        ++(fails ? invalid : valid);
+        margin_only += margin_fails && !ratio_fails;
+        continue;
+      }
+      if (wrong < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame at uniqueness ratio %u "
+                                                "floor %u gives 0x%04x with confidence %u, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), c.uniqueness, c.margin_floor, expected,
+                                                expected_confidence, disparity, confidence));
+      }
+      ++wrong;
+    }
+  }
+  ++gray_frames_checked_;
+  std::printf("RESULT gray frame at uniqueness ratio %u floor %u: %u pixels invalid (%u by the margin test alone) and "
+              "%u valid at disparity 0 as the algorithm gives, %u differ%s\n",
+              c.uniqueness, c.margin_floor, invalid, margin_only, valid, wrong,
+              with_confidence ? ", confidences compared too" : "");
+  if (wrong) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
+  }
+}
+
+// The uniqueness test and the margin test recomputed from the model's C1, C2
+// and Wt. The model keeps them apart (unique_fail is the ratio rule alone), so
+// each is compared with its own rule. A pixel that fails either is invalid in
+// memory whatever the rest of the configuration does. The frame must also
+// contain what --expect-unique names, or the rule was not exercised.
+void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
+  const tmk::Config& c = plan.config;
+  bool needs_ratio = false;
+  bool needs_floor = false;
+  for (const std::string& kind : o_.expect_unique) {
+    needs_ratio |= kind == "ties" || kind == "ratio";
+    needs_floor |= kind == "margin";
+  }
+  if ((needs_ratio && c.uniqueness == 0) || (needs_floor && c.margin_floor == 0)) {
+    env_.failures.fail(env_.cycle(), format("--expect-unique needs UNIQUENESS RATIO above 0 for ties and ratio and FLOOR "
+                                            "above 0 for margin, the frame has ratio %u and floor %u",
+                                            c.uniqueness, c.margin_floor));
+    return;
+  }
+  int64_t ratio = c.uniqueness;
+  int64_t floor_value = c.margin_floor;
+  bool with_confidence = o_.compare == "all";
+  uint32_t ties = 0;
+  uint32_t zero_ties = 0;
+  uint32_t other_fails = 0;
+  uint32_t passes = 0;
+  uint32_t boundary = 0;
+  uint32_t margin_failed = 0;
+  uint32_t margin_only = 0;
+  uint32_t both_pass = 0;
+  uint32_t margin_boundary = 0;
+  uint32_t off_rule = 0;
+  uint32_t kept = 0;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < c.width; ++x) {
+      size_t i = model.index(static_cast<int>(x), static_cast<int>(y));
+      int64_t c1 = static_cast<int64_t>(model.best_cost[i]);
+      int64_t c2 = static_cast<int64_t>(model.second_cost[i]);
+      int64_t total = model.total_weight[i];
+      bool exists = model.second_exists[i] != 0;
+      bool ratio_fails = ratio != 0 && exists && 256 * c1 >= (256 - ratio) * c2;
+      bool margin_fail = exists && 512 * (c2 - c1) < floor_value * total;
+      if (ratio_fails != (model.unique_fail[i] != 0) || margin_fail != (model.margin_fail[i] != 0)) {
+        if (off_rule < 8) {
+          env_.failures.fail(env_.cycle(), format("MODEL pixel (%u, %u) of %s: C1 %lld, C2 %lld (exists %d), Wt %lld at "
+                                                  "ratio %lld floor %lld fail the uniqueness test by the specification "
+                                                  "%d, by the model %u, and the margin test by the specification %d, by "
+                                                  "the model %u",
+                                                  x, y, describe(plan).c_str(), static_cast<long long>(c1),
+                                                  static_cast<long long>(c2), exists, static_cast<long long>(total),
+                                                  static_cast<long long>(ratio), static_cast<long long>(floor_value),
+                                                  ratio_fails, model.unique_fail[i], margin_fail, model.margin_fail[i]));
+        }
+        ++off_rule;
+      }
+      if (!exists) {
+        continue;
+      }
+      boundary += ratio != 0 && 256 * c1 == (256 - ratio) * c2;
+      margin_boundary += floor_value != 0 && 512 * (c2 - c1) == floor_value * total;
+      margin_failed += margin_fail;
+      margin_only += margin_fail && !ratio_fails;
+      both_pass += !margin_fail && !ratio_fails;
+      if (ratio_fails && c1 == c2) {
+        ++ties;
+        zero_ties += c1 == 0;
+      } else if (ratio_fails) {
+        ++other_fails;
+      } else {
+        ++passes;
+      }
+      if (!ratio_fails && !margin_fail) {
+        continue;
+      }
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == tmk::kInvalidDisparity && (!with_confidence || confidence == 0)) {
+        continue;
+      }
+      if (kept < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s fails the %s (C1 %lld, C2 %lld, Wt %lld, "
+                                                "ratio %lld, floor %lld) and must be invalid with confidence 0, got "
+                                                "0x%04x and %u",
+                                                x, y, describe(plan).c_str(),
+                                                ratio_fails && margin_fail ? "uniqueness and the margin test"
+                                                : ratio_fails              ? "uniqueness test"
+                                                                           : "margin test",
+                                                static_cast<long long>(c1), static_cast<long long>(c2),
+                                                static_cast<long long>(total), static_cast<long long>(ratio),
+                                                static_cast<long long>(floor_value), disparity, confidence));
+      }
+      ++kept;
+    }
+  }
+  ++uniqueness_frames_checked_;
+  std::printf("RESULT uniqueness at ratio %lld: %u ties failed (%u at cost 0), %u pixels with C1 < C2 failed, %u passed, "
+              "%u on the boundary 256 C1 = (256 - r) C2\n",
+              static_cast<long long>(ratio), ties, zero_ties, other_fails, passes, boundary);
+  std::printf("RESULT margin at floor %lld: %u pixels failed, %u of them passing the ratio test, %u passed both tests, "
+              "%u on the boundary 512 (C2 - C1) = f Wt; %u failing pixels not invalid in memory, %u model outcomes off "
+              "the rules\n",
+              static_cast<long long>(floor_value), margin_failed, margin_only, both_pass, margin_boundary, kept, off_rule);
+  if (kept) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels fail the uniqueness or the margin test but are not "
+                                            "invalid",
+                                            kept));
+  }
+  if (off_rule) {
+    env_.failures.fail(env_.cycle(), format("MODEL %u uniqueness or margin outcomes of the model differ from the "
+                                            "specification's rules",
+                                            off_rule));
+  }
+  for (const std::string& kind : o_.expect_unique) {
+    if (kind == "ties") {
+      expect(ties > 0 && zero_ties > 0,
+             format("--expect-unique ties: %u failing ties, %u of them at cost 0, and both must be above 0", ties,
+                    zero_ties));
+    } else if (kind == "ratio") {
+      expect(other_fails > 0 && passes > 0,
+             format("--expect-unique ratio: %u pixels with C1 < C2 failed and %u passed, and both must be above 0",
+                    other_fails, passes));
+    } else if (kind == "margin") {
+      expect(margin_only > 0 && both_pass > 0,
+             format("--expect-unique margin: %u pixels passed the ratio test and failed the margin test, %u passed "
+                    "both, and both must be above 0",
+                    margin_only, both_pass));
+    }
+  }
+}
+
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
   uint64_t failures_before = env_.failures.count();
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
@@ -716,6 +947,12 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (o_.expect_invalid_row >= 0) {
     check_invalid_row(plan);
   }
+  if (o_.expect_gray) {
+    check_gray(plan);
+  }
+  if (!o_.expect_unique.empty()) {
+    check_uniqueness(plan, model);
+  }
   if (o_.refine_check && (plan.config.median_enable || !plan.config.refine_enable || o_.compare == "none")) {
     env_.failures.fail(env_.cycle(), "the refinement check needs REFINE on, MEDIAN off and the output compared");
   } else if (o_.refine_check) {
@@ -735,9 +972,11 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (env_.failures.count() == failures_before && o_.compare != "none") {
     FrameFacts facts = frame_facts(plan.config, model);
     std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
-                "uniform %d, outside %d under policy %s\n",
+                "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d, margin failed where the ratio "
+                "passed %d\n",
                 facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
-                facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate");
+                facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate",
+                facts.unique_tie_fail, facts.margin_fail_ratio_pass);
     env_.cover_frame(facts);
   }
 }
@@ -767,6 +1006,10 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
     facts.refine_at_zero |= c.refine_enable && model.winner[i] == 0;
     facts.refine_at_top |= c.refine_enable && model.winner[i] == top;
     facts.outside |= model.left_outside[i] || model.right_outside[i];
+    facts.unique_tie_fail |= c.uniqueness != 0 && model.second_exists[i] && model.unique_fail[i] &&
+                             model.best_cost[i] == model.second_cost[i];
+    facts.margin_fail_ratio_pass |=
+        c.uniqueness != 0 && model.second_exists[i] && model.margin_fail[i] && !model.unique_fail[i];
   }
 
   // Uniform when every rectified sample equals the first
@@ -813,9 +1056,11 @@ uint64_t Test::compare(const Plan& plan, const tmk::FrameResult& model, std::vec
       }
       if (mismatches < 8) {
         env_.failures.fail(env_.cycle(),
-                           format("MISMATCH pixel (%d, %d) of %s: expected disparity 0x%04x confidence %u, got 0x%04x and %u", x,
-                                  y, describe(plan).c_str(), model.disparity[i], model.output_confidence[i],
-                                  disparity[i], confidence[i]));
+                           format("MISMATCH pixel (%d, %d) of %s: expected disparity 0x%04x confidence %u, got 0x%04x and "
+                                  "%u (model: uniqueness fail %u, margin fail %u, Wt %u)",
+                                  x, y, describe(plan).c_str(), model.disparity[i], model.output_confidence[i],
+                                  disparity[i], confidence[i], model.unique_fail[i], model.margin_fail[i],
+                                  model.total_weight[i]));
       }
       if (first.size() < 3) {
         first.push_back({x, y});
@@ -853,9 +1098,11 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
                 model.right_invalid[i]);
     uint32_t right_code = x - d1 >= 0 ? model.right_code[model.index(x - d1, y)] : 0;
     std::printf("       census: left 0x%06x, right at x-d1 0x%06x\n", model.left_code[i], right_code);
-    std::printf("       winner d1 %d, C1 %llu, C2 %llu (exists %u), uniqueness fail %u\n", d1,
-                static_cast<unsigned long long>(model.best_cost[i]), static_cast<unsigned long long>(model.second_cost[i]),
-                model.second_exists[i], model.unique_fail[i]);
+    std::printf("       winner d1 %d, C1 %llu, C2 %llu (exists %u), uniqueness fail %u at ratio %u, margin fail %u at "
+                "floor %u with Wt %u\n",
+                d1, static_cast<unsigned long long>(model.best_cost[i]),
+                static_cast<unsigned long long>(model.second_cost[i]), model.second_exists[i], model.unique_fail[i],
+                c.uniqueness, model.margin_fail[i], c.margin_floor, model.total_weight[i]);
     std::printf("       refined %u (C(d1-1) %llu, C(d1+1) %llu) -> 0x%04x, confidence %u\n", model.refined[i],
                 static_cast<unsigned long long>(model.cost_minus[i]), static_cast<unsigned long long>(model.cost_plus[i]),
                 model.refined_disparity[i], model.confidence[i]);
@@ -872,11 +1119,13 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
       stage = format("confidence only: C1 %llu C2 %llu gain %u", static_cast<unsigned long long>(model.best_cost[i]),
                      static_cast<unsigned long long>(model.second_cost[i]), c.conf_gain);
     } else if (got == tmk::kInvalidDisparity) {
-      stage = "the block marked a pixel invalid that the model keeps: validity (uniqueness, outside flags, left-right)";
+      stage = "the block marked a pixel invalid that the model keeps: validity (uniqueness, margin, outside flags, "
+              "left-right)";
     } else if (model.disparity[i] == tmk::kInvalidDisparity) {
-      stage = format("the block kept a pixel that the model marks invalid (uniqueness %u, IL %u, IR %u, left-right %u)",
-                     model.unique_fail[i], model.left_invalid[i], right_x >= 0 ? model.right_invalid[model.index(right_x, y)] : 0,
-                     model.lr_fail[i]);
+      stage = format("the block kept a pixel that the model marks invalid (uniqueness %u, margin %u, IL %u, IR %u, "
+                     "left-right %u)",
+                     model.unique_fail[i], model.margin_fail[i], model.left_invalid[i],
+                     right_x >= 0 ? model.right_invalid[model.index(right_x, y)] : 0, model.lr_fail[i]);
     } else if (got == model.pre_median[i]) {
       stage = "the block wrote the pre-median value: median";
     } else if (std::abs(static_cast<int>(got) - 16 * d1) <= 8) {
@@ -1749,6 +1998,12 @@ void Test::report_cover() {
   }
   if (o_.expect_invalid_row >= 0) {
     expect(invalid_rows_checked_ > 0, "--expect-invalid-row given, but no frame reached the check");
+  }
+  if (o_.expect_gray) {
+    expect(gray_frames_checked_ > 0, "--expect-gray given, but no frame reached the check");
+  }
+  if (!o_.expect_unique.empty()) {
+    expect(uniqueness_frames_checked_ > 0, "--expect-unique given, but no frame reached the check");
   }
   if (o_.aw_after_w) {
     expect(c.w_before_aw > 0, "cover: no W beat was accepted ahead of its AW while AWREADY waited for WVALID");
