@@ -189,9 +189,7 @@ and has no negative setup slack at the slow corner (WC) and no negative hold
 slack at the fast corner (BC). `tmk_sel`, `tmk_cwgt`, `tmk_post` and
 `tmk_tcache` are above what one run holds, so their parts are laid out
 instead, each with the parameters that its unit gives it. Cells and area count
-logic cells and macros, without fill, tap and decap cells. The RTL column
-gives the commit of the clone that ran the layout, or says that the row was
-measured on an earlier tree.
+logic cells and macros, without fill, tap and decap cells.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
