@@ -67,6 +67,8 @@ endif
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+# The incremental repair after global routing makes this flow version stop in
+# detailed routing (DRT-9419) after a far-missed clock, so it is skipped
 export SKIP_INCREMENTAL_REPAIR = 1
 
 # Figures for tools/pnr_check.py, written after the flow's own final report

@@ -174,8 +174,8 @@ RTL of this tree unless the row says otherwise.
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,726 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
 | Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 9 min 44 s and 3.27 GB, vvp 1 min 14 s | every control output known | `make netlist-x` |
-| `path_16x16_d16` on the synthesized netlist | not run, the Verilator build of the whole netlist needs more memory than this machine has | pass | `make netlist-test` |
-| `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` (netlist of the tree before the line-count change in `tmk_top`) | pass in 14 groups: the glue of `tmk_top`, `tmk_regs`, `tmk_rd`, `tmk_remap`, `tmk_mesh`, `tmk_lbuf`, `tmk_hagg` with its weight lane and with one of its 16 identical lanes, `tmk_vagg`, and `tmk_vagg_lane` 0 to 5; not run for both `tmk_tcache`, `tmk_cwgt`, `tmk_sel`, `tmk_post` and vertical lanes 6 to 15; each build 0.5 to 1.2 GB | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
+| `path_16x16_d16` on the synthesized netlist | not run: the Verilator build passed 14 GB within 200 s with two jobs, and with one job reached 11.3 GB after 17 minutes with more than two hours to go, beside the layout runs | pass | `make netlist-test` |
+| `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` | pass in all seven groups, which hold all 16 distinct parts: `tmk_sel` with `tmk_rd`; the left `tmk_tcache` with the shared horizontal lane (16 instances); the right `tmk_tcache` with `tmk_hagg` and `tmk_vagg`; `tmk_cwgt` with `tmk_mesh`; `tmk_post` with the shared vertical lane (16 instances); the glue of `tmk_top` with `tmk_lbuf`, `tmk_regs` and `tmk_remap`; the weight lane of `tmk_hagg`. Each build at most 2.33 GB and each group 4 to 13 minutes | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 
@@ -193,32 +193,35 @@ logic cells and macros, without fill, tap and decap cells.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | 19,449 | 2,706 | 44.3% | +699.6 | +35.1 | 0 | pass | this tree |
+| `tmk_regs` | 19,449 | 2,706 | 44.3% | +699.6 | +35.1 | 0 | pass | 591bf05, before the FLOOR field and the reset value 0x0001 of `UNIQUENESS` |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
-| `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | this tree |
-| `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | this tree |
+| `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_tcache_tag` (left cache) | | | | | | | not run | |
 | `tmk_tcache_data` (left cache, with its 16 macros) | | | | | | | not run | |
-| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c |
+| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, unit RTL unchanged since |
 | `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
-| `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05 |
+| `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_weight` | | | | | | | not run | |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
-| `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | this tree |
-| `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc |
+| `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
 | `tmk_post_median` (with its 10 macros) | | | | | | | not run | |
 | `tmk_post_plane` (disparity plane) | | | | | | | not run | |
 | `tmk_post` write-manager logic | | | | | | | not run | |
-| `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | this tree |
-| `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | this tree |
-| `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | this tree |
+| `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_finish` | 9,776 | 1,565 | 41.5% | +1,076 | +22.4 | 0 | pass | 149b802 |
 
-"Measured earlier, unit RTL unchanged since" means that the source files of
-the unit and of every module it instantiates are the same in this tree, and
-that the SDC differs at most in the parameters of other units. A commit in the
-RTL column is the commit of the clone that ran the layout.
+"Unit RTL unchanged since" means that the source files of the unit and of
+every module it instantiates are the same in this tree, and that the SDC
+differs at most in the parameters of other units. Since 591bf05 the package
+`tmk_pkg` holds one more field of the frame configuration (FLOOR of
+`UNIQUENESS`), which widens the configuration input of every unit that takes
+it and changes no logic outside `tmk_regs` and `tmk_sel`. A commit in the RTL
+column is the commit of the clone that ran the layout.
 
 `tmk_cwgt` is laid out as its two parts. `tmk_post` is laid out as
 `tmk_post_lr`, which holds `tmk_post_delay`, `tmk_post_median` and the
@@ -286,44 +289,58 @@ same code.
   The figures of `make model-accuracy-parts` (the right view on exact
   normalized sums, an unrounded parabola) were taken at the earlier reset
   value, with the uniqueness test off, and were not rerun.
-- Layout closure is shown for part of the block only. `tmk_regs`, `tmk_rd`,
-  `tmk_mesh`, `tmk_remap`, `tmk_vagg_lane`, `tmk_hagg_lane` and the four parts of
-  `tmk_sel` route clean with positive slack at both corners. `tmk_tcache`, `tmk_lbuf`,
-  `tmk_cwgt` and `tmk_post` have had no detailed route. A fit to the finished runs puts the peak memory
-  of detailed routing at about 1.8 GB plus 0.27 GB per thousand routed
-  components, which predicts about 20 GB for `tmk_post`, 21 GB for one
-  `tmk_tcache` and 22 GB for `tmk_cwgt`, at or above the 23 GB of this machine,
-  and 2.5 hours each at four threads. `tmk_lbuf` is 98% macros, so its die at
-  the shared 40% utilization is about 40 times that of any routed unit, and
-  its memory cannot be predicted from these runs. `tmk_cwgt` was taken to
-  global routing on this tree, ready for a detailed route alone.
-  The whole-block area is not formed. `tmk_vagg_lane` missed hold at the clock
-  tree on its first attempt (port-to-flop paths of the right census window,
-  with the port delays taken from the clock port), which the SDC fixed by
-  taking port delays from the clock at a flop of the unit. The detailed
-  routing of `tmk_vagg_lane` and of `tmk_regs` was stopped by the kernel's
-  memory killer while other jobs ran and was rerun from the saved global route
-  of the same run, and `tmk_mesh` and `tmk_remap` were resumed the same way
-  after a stop. `tmk_mesh` closes hold at the fast corner by 2.2 ps.
+- Layout closure is shown for part of the block only, and the whole-block area
+  is not formed. Every run so far passes: `tmk_regs`, `tmk_rd`, `tmk_mesh`,
+  `tmk_remap`, `tmk_vagg_lane`, `tmk_hagg_lane`, the four parts of `tmk_sel`,
+  and of the last four units `tmk_cwgt_census`, `tmk_post_lr` and
+  `tmk_tcache_miss`. No unit has used its two attempts. Still without a
+  layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
+  `tmk_tcache`, `tmk_post_median` and `tmk_post_plane`, all under 40,000
+  cells, and three pieces that no run can take as the RTL stands:
+  `tmk_cwgt_weight` (61,601 cells) and `tmk_lbuf` (52,931 cells with 104
+  macros), which no parameter brings under 40,000 cells, and the write-manager
+  logic of `tmk_post`, which has no module of its own. Splitting
+  `tmk_cwgt_weight` into its vertical and horizontal weights and moving the
+  write manager of `tmk_post` into a module would make parts of them. The
+  layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
+  of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
+  lane index became a port, and has not been rerun. Under the load of this
+  machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
+  hold at the clock tree on its first attempt (port-to-flop paths of the right
+  census window, with the port delays taken from the clock port), which the
+  SDC fixed by taking port delays from the clock at a flop of the unit. The
+  detailed routing of `tmk_vagg_lane` and of `tmk_regs` was stopped by the
+  kernel's memory killer while other jobs ran and was rerun from the saved
+  global route of the same run, and `tmk_mesh` and `tmk_remap` were resumed
+  the same way after a stop. `tmk_mesh` closes hold at the fast corner by
+  2.2 ps. Every run skips the flow's incremental repair after global routing
+  (`SKIP_INCREMENTAL_REPAIR`), which avoids a failure of this flow version in
+  detailed routing (DRT-9419) after a far-missed clock, so timing after global
+  routing is not repaired again.
 - The whole-design timing of `make synth` has no placement, so it leaves out
   wire load, the routing between units and the clock tree across units. It
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
   resizes no gate. The worst paths are one-cycle paths from the shadow
   configuration flops of `tmk_regs`.
-- The synthesized netlist has not run a top-level test as a whole. `make
-  netlist-test` exists but was never built here: Verilator needs about 20 kB a
-  cell, so the 1.11 million distinct cells need 20 to 27 GB. The 16 vertical
-  lanes differ (each folds its lane index into its logic), so they cannot share
-  one module. `make netlist-test-parts` runs two top-level tests with one group
-  of parts at a time in place of its RTL. A group shows that its parts match
-  the RTL at their ports in those tests, not that the parts work together,
-  except inside one group, and the glue's nets ran only with every unit in RTL.
-  Verilator gives no X propagation and no timing, the cell models come from
-  the Liberty functions, and the instance parameters of the shims are a table
-  in `dv/gls/gls_parts.py` that must follow the RTL. Of the 31 distinct parts,
-  `tmk_tcache` (both), `tmk_cwgt`, `tmk_sel`, `tmk_post` and vertical lanes 6 to
-  15 were not run, and the groups ran one by one
-  (`make netlist-test-part`), not through one `make netlist-test-parts`. `make netlist-x` leaves the aggregation lanes
+- The synthesized netlist has not run a top-level test as a whole. With the
+  sixteen lanes of each pass now one module, the linked netlist holds 574,614
+  distinct cells, but `make netlist-test` still did not fit beside the layout
+  runs of this machine: the first pass of its Verilator build took 7.9 GB and
+  stays resident, every hierarchical block build parses the whole netlist again
+  (3.8 GB for `tmk_cwgt`), two build jobs passed 14 GB within 200 s, and one
+  job, at 11.3 GB after 17 minutes, was stopped with more than two hours left
+  by its own estimate. So `make netlist-test-parts` stays. It runs two
+  top-level tests with one group of parts at a time in place of its RTL, and a
+  part that synthesis maps once for sixteen instances is verilated once as a
+  library and used at all of them. All 16 distinct parts passed in seven
+  groups, each build under 2.4 GB, but the groups ran one by one through
+  `make netlist-test-part`, not through one `make netlist-test-parts`. A group
+  shows that its parts match the RTL at their ports in those tests, not that
+  the parts work together, except inside one group, and the glue's nets ran
+  only with every unit in RTL. Verilator gives no X propagation and no timing,
+  the cell models come from the Liberty functions, and the instance
+  parameters of the shims are a table in `dv/gls/gls_parts.py` that must
+  follow the RTL. `make netlist-x` leaves the aggregation lanes
   (about 1 million cells) unknown instead of simulating them, because Icarus
   needs about 6.5 kB a cell. The pass holds for the whole netlist only as far
   as an unknown input never makes a gate or flop output of the cell models
