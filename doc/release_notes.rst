@@ -135,8 +135,10 @@ names an earlier one.
      - ``make synth``
    * - Layout of each unit at 2,500 ps
      - every net routed, no DRC violation, no negative setup or hold slack
-     - met by the 10 units, lanes and parts that ran, no detailed route for ``tmk_tcache``,
-       ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post``
+     - met by every run: 10 units, lanes and parts before, and
+       ``tmk_cwgt_census``, ``tmk_post_lr``, ``tmk_tcache_miss`` and the
+       ``tmk_sel_finish`` rerun in this tree. Other parts of ``tmk_tcache``,
+       ``tmk_cwgt``, ``tmk_post`` and ``tmk_lbuf`` have no layout
      - ``make pnr PNR_UNIT=<unit>``, figures and trees in the README
    * - Synthesized netlist out of reset from an unknown state in Icarus
      - every control output known
@@ -144,8 +146,9 @@ names an earlier one.
      - ``make netlist-x``
    * - Synthesized netlist in one top-level test
      - pass
-     - not run as a whole, two tests pass in 14 groups of its parts
-     - ``make netlist-test-part``, netlist of the tree before the line counts
+     - not run as a whole, two tests pass in seven groups that hold all 16
+       distinct parts
+     - ``make netlist-test-part``
 
 Known issues
 ============
@@ -156,12 +159,14 @@ The README's known issues give the reason and the figures of each line below.
   ``accuracy_320x240_d64`` is a listed known issue. The reset value of
   ``UNIQUENESS`` was chosen on a tuning scene set, which meets the limit at
   every setting of its grid, and the miss does not come from quantization.
-* ``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post`` have no detailed
-  route, so the whole-block layout area is not formed.
+* Parts of ``tmk_tcache``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_lbuf`` have no
+  layout, two of them because they are above what one run holds and no
+  parameter shrinks them, so the whole-block layout area is not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
-* The synthesized netlist has not run a top-level test as a whole, and the
-  groups cover 16 of its 31 distinct parts.
+* The synthesized netlist has not run a top-level test as a whole, because its
+  Verilator build did not fit beside the layout runs. Groups of its parts in
+  the RTL of ``tmk_top`` cover every distinct part.
 * The reset check of the netlist leaves the aggregation lanes unknown and
   tries one idle input pattern.
 * A frame start relies on an empty read path, which the read-request skids
