@@ -564,12 +564,14 @@ the one configuration ``syn/pnr/config.mk`` and the one SDC
 unless every net is routed, the router reports no DRC violation and no setup
 or hold slack is negative at either corner. The whole instance is far above
 what one layout run holds, so the block is laid out unit by unit, ``tmk_vagg``
-and ``tmk_hagg`` by lane and ``tmk_sel`` by its four parts. ``tmk_regs``,
-``tmk_rd``, ``tmk_mesh``, ``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``
-and the four parts of ``tmk_sel`` pass, and ``tmk_tcache``, ``tmk_lbuf``,
-``tmk_cwgt`` and ``tmk_post`` have no detailed route yet. The README gives the
-figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
-``tmk_sel`` outside their lanes and parts, the routing between units and the
-clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are
-one module that takes its lane index as an input. An SoC flow can take the clock period
+and ``tmk_hagg`` by lane, and ``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and
+``tmk_tcache`` by their parts. ``tmk_regs``, ``tmk_rd``, ``tmk_mesh``,
+``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, the four parts of
+``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr`` and ``tmk_tcache_miss``
+pass. The other parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post``, and
+``tmk_lbuf``, have no layout yet. The README gives the figures of each run.
+The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside
+their lanes and parts, the routing between units and the clock tree across
+units have no layout. The sixteen lanes of ``tmk_vagg`` are one module that
+takes its lane index as an input. An SoC flow can take the clock period
 and the port budgets from the SDC and the macro list from the tables above.
