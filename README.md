@@ -186,7 +186,7 @@ shipping configuration, with `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`
 at 2,500 ps, and `tools/pnr_check.py` reads the figures from the flow's
 reports. A unit passes when every net is routed with 0 router DRC violations
 and has no negative setup or hold slack at the slow corner (WC) or the fast
-corner (BC). The table gives setup at WC and hold at BC, the tighter of each. `tmk_sel`, `tmk_cwgt`, `tmk_post` and
+corner (BC). The table gives setup at WC and hold at BC. `tmk_sel`, `tmk_cwgt`, `tmk_post` and
 `tmk_tcache` are above what one run holds, so their parts are laid out
 instead, each with the parameters that its unit gives it. Cells and area count
 logic cells and macros, without fill, tap and decap cells.
