@@ -118,7 +118,7 @@ names an earlier one.
      - ``make coverage``
    * - Cover bins of the test plan
      - every bin
-     - 26 of 26
+     - 28 of 28
      - ``make coverage``
    * - Proofs
      - every property proved
@@ -127,7 +127,7 @@ names an earlier one.
      - ``make formal``
    * - Mutant table
      - every run row killed or proved, at most 2 waived
-     - 52 rows, 37 killed, 5 proved, 0 waived, 10 removed
+     - 54 rows, 39 killed, 5 proved, 0 waived, 10 removed
      - ``make mutants``
    * - Whole design with the RAM macros, slow corner at 2,500 ps, no placement
      - no negative slack, no combinational path through two units

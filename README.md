@@ -167,9 +167,9 @@ RTL of this tree unless the row says otherwise.
 | The same three rates of the fixed-point model | 6.57%, 19.35%, 25.92%; double model 6.89%, 19.13%, 26.02% | as above | `make model-accuracy` |
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind, none shared with the accuracy set): lowest invalid share among the settings whose pooled bad rate meets 6% | ratio 1, floor 0: 5.76% bad, 16.58% invalid, 22.34% strict (double model 5.93%, 16.19%, 22.12%); every one of the 60 settings of the grid meets 6% | 6% | `make model-tuning` |
 | Line and branch coverage per unit | 100% of lines in every unit, and 100% of branches in every unit but `tmk_cwgt` (58 of 59, 98.3%) | 90% | `make coverage` |
-| Functional cover bins of the test plan | 26 of 26 reached | every bin | `make coverage` |
+| Functional cover bins of the test plan | 28 of 28 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and five mutants proved equivalent | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 52 rows: 37 killed, 5 proved equivalent, 0 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
+| Mutant table of deliberate test bugs | 54 rows: 39 killed, 5 proved equivalent, 0 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,441,984 cells in all and 536,989 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,923 um2 with the RAM macros (before buffering); 1,661 s, peak 5.3 GB | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,726 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
@@ -257,12 +257,10 @@ the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
 times, is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
 
-`.ci/run` passed on a clean clone with an empty HOME in 2,947 s, while one
-unit layout, a whole-design synthesis and the placement of another unit ran
-beside it (lint 325 s, elab 430 s, formal 1,160 s, test 2,591 s, mutants
-2,730 s and coverage 2,947 s, side by side). That clone was the tree before
-the last layout, netlist and proof figures went into the documents, with the
-same code.
+`.ci/run` passed on a clean clone of e7647ff with an empty HOME in 1,704 s,
+while two unit layouts ran beside it (lint 275 s, elab 379 s, formal 797 s,
+test 1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). Later
+commits touch the documents only.
 
 ## Known issues
 
@@ -383,7 +381,7 @@ same code.
   requires. The specification defines no response to a beat that breaks this.
   Reset is taken at whole clock cycles, the arbitration order between clients
   is not proved, and the covers are searched to depth 40.
-- Of the 52 mutant rows, 37 are killed by their tests. The other five
+- Of the 54 mutant rows, 39 are killed by their tests. The other five
   survive their tests and are proved equivalent by induction in a miter: m010
   (`make formal-equiv-m010`, with a column popped only while it is valid), m014
   (`make formal-equiv-m014`, at a history and delay depth of 16, because the
