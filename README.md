@@ -258,9 +258,9 @@ times, is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
 
 `.ci/run` passed on a clean clone of e7647ff with an empty HOME in 1,704 s,
-while two unit layouts ran beside it (lint 275 s, elab 379 s, formal 797 s,
-test 1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). Later
-commits touch the documents only.
+with no other build beside it (lint 275 s, elab 379 s, formal 797 s, test
+1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). Later commits
+touch the documents only.
 
 ## Known issues
 
