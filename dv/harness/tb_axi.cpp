@@ -360,6 +360,7 @@ void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
   write_data_.push_back(beat);
   if (current_) {
     ++current_->write_beats;
+    current_->last_write_cycle = cycle;
     if (!current_->any_write) {
       current_->any_write = true;
       current_->first_write_cycle = cycle;
@@ -537,6 +538,9 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       }
       last_read_id_ = static_cast<int>(burst.id);
       ++burst.sent;
+      if (current_) {
+        current_->last_read_cycle = cycle;
+      }
       if (burst.sent == burst.beats) {
         for (const auto& other : reads_) {
           if (other.second.order < burst.order) {

@@ -66,6 +66,9 @@ struct FrameTraffic {
   uint64_t write_bursts = 0;
   uint64_t write_beats = 0;
   uint64_t first_write_cycle = 0;
+  uint64_t last_write_cycle = 0;
+  // Handshake cycle of the frame's latest R beat
+  uint64_t last_read_cycle = 0;
   bool any_write = false;
   // Rows of the left luma plane read so far, the highest plus one
   uint32_t left_luma_rows = 0;

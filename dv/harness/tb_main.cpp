@@ -26,17 +26,24 @@ void usage() {
       "usage: tmk_harness [test options] | --list FILE --features FILE --known FILE --logs DIR [--jobs N] [--only NAMES]\n"
       "test options:\n"
       "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records|held-abort\n"
-      "  --width W --height H --ndisp D --scene KIND --left-mesh KIND --right-mesh KIND --shift ROWS\n"
-      "  (mesh kinds of the model, and rowup: identity moved up by one source row)\n"
+      "  --width W --height H --ndisp D --scene KIND --chroma rendered|random --left-mesh KIND --right-mesh KIND\n"
+      "  --shift ROWS\n"
+      "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
+      "  row and left by one column)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
       "  --ndisp given is kept)\n"
       "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
-      "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
+      "  --reset-at POINT (points of held-abort rounds without holds, a reset and a clean frame each, instead of\n"
+      "  one reset at half the write beats)\n"
+      "  --set REGISTER=VALUE[,VALUE...] (one value per frame, repeating; also CENSUS=random, WEIGHTS=random)\n"
+      "  --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
-      "  --expect-gray --expect-unique ties|ratio|margin[,...]\n"
+      "  --expect-gray --expect-unique ties|ratio|margin[,...] --expect-weights N\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
-      "  /ar /r /b /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
+      "  /ar /r /b /err /pend /clean; N may be a range A..B or A..B:STEP, R below 0 counts from the last row,\n"
+      "  /clean follows each round of a range with a clean frame;\n"
+      "  reads=N+C, src=R+C and row=R+C abort exactly C cycles after the point, C a number or a range)\n");
 }
 
 std::vector<std::string> split_commas(const std::string& text) {
@@ -77,6 +84,12 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.ndisp_given = true;
     } else if (a == "--scene") {
       o.scene = value();
+    } else if (a == "--chroma") {
+      o.chroma = value();
+      if (o.chroma != "rendered" && o.chroma != "random") {
+        std::printf("--chroma takes rendered or random, not %s\n", o.chroma.c_str());
+        return false;
+      }
     } else if (a == "--left-mesh") {
       o.left_mesh = value();
     } else if (a == "--right-mesh") {
@@ -103,6 +116,8 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.pending = true;
     } else if (a == "--reset-order") {
       o.reset_order = value();
+    } else if (a == "--reset-at") {
+      o.reset_at = value();
     } else if (a == "--set") {
       o.settings.push_back(value());
     } else if (a == "--compare") {
@@ -121,6 +136,14 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.expect_invalid_row = static_cast<int>(std::strtol(row.c_str(), &end, 10));
       if (row.empty() || *end != '\0' || o.expect_invalid_row < 0) {
         std::printf("--expect-invalid-row needs a row number\n");
+        return false;
+      }
+    } else if (a == "--expect-weights") {
+      std::string count = value();
+      char* end = nullptr;
+      o.expect_weights = static_cast<int>(std::strtol(count.c_str(), &end, 10));
+      if (count.empty() || *end != '\0' || o.expect_weights < 1 || o.expect_weights > 33) {
+        std::printf("--expect-weights needs a count of distances from 1 to 33\n");
         return false;
       }
     } else if (a == "--expect-gray") {

@@ -72,16 +72,18 @@ struct Plan {
 
 // Meshes that the harness builds itself, on top of the model's kinds
 const char kMeshRowUp[] = "rowup";
+const char kMeshUpLeft[] = "upleft";
 
 // Identity moved up by one source row, so output row 0 samples row -1 and is
-// outside, and every later row is inside
-tmk::MeshGrid row_up_mesh(int width, int height) {
+// outside, and every later row is inside. With left set it also moves left by
+// one source column, so column 0 is outside too.
+tmk::MeshGrid row_up_mesh(int width, int height, bool left = false) {
   tmk::MeshGrid mesh;
   mesh.nodes_x = width / 16 + 1;
   mesh.nodes_y = height / 16 + 1;
   for (int m = 0; m < mesh.nodes_y; ++m) {
     for (int n = 0; n < mesh.nodes_x; ++n) {
-      mesh.coords.push_back(1024 * n);
+      mesh.coords.push_back(1024 * n - (left ? 64 : 0));
       mesh.coords.push_back(1024 * m - 64);
     }
   }
@@ -150,6 +152,10 @@ struct AbortRound {
   bool hold_b = false;
   bool read_error = false;
   bool start_pending = false;
+  // Cycles from reaching the point to the ABORT, without the random lead, or -1
+  int64_t delay = -1;
+  // Each round of a range is followed by a clean frame
+  bool then_clean = false;
   std::string text;
 };
 
@@ -203,6 +209,8 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
         round.read_error = true;
       } else if (flag == "pend") {
         round.start_pending = true;
+      } else if (flag == "clean") {
+        round.then_clean = true;
       } else {
         error = "unknown flag " + flag + " in " + token;
         return false;
@@ -212,6 +220,19 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
     if (round.read_error && !round.hold_r) {
       error = token + ": err needs r";
       return false;
+    }
+    // A delay after the point takes the range instead of the point's value
+    size_t plus = round.point == AbortRound::Point::kStart ? std::string::npos : values.find('+', 1);
+    if (plus != std::string::npos && (round.hold_ar || round.hold_r || round.hold_b)) {
+      error = token + ": a delay after the point takes no holds";
+      return false;
+    }
+    if (plus != std::string::npos) {
+      if (!parse_number(values.substr(0, plus), round.value)) {
+        error = "bad value in " + token;
+        return false;
+      }
+      values = values.substr(plus + 1);
     }
     int64_t first = 0;
     int64_t last = 0;
@@ -241,18 +262,33 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
     std::string flags = token.substr(parts[0].size());
     for (int64_t value = first; value <= last; value += step) {
       AbortRound expanded = round;
-      expanded.value = value;
-      expanded.text = prefix + std::to_string(value) + flags;
-      if ((expanded.point == AbortRound::Point::kStart && value < 0) ||
-          (expanded.point == AbortRound::Point::kReads && value < 1)) {
+      if (plus != std::string::npos) {
+        expanded.delay = value;
+        expanded.text = prefix + std::to_string(round.value) + "+" + std::to_string(value) + flags;
+      } else {
+        expanded.value = value;
+        expanded.text = prefix + std::to_string(value) + flags;
+      }
+      if ((expanded.point == AbortRound::Point::kStart && expanded.value < 0) ||
+          (expanded.point == AbortRound::Point::kReads && expanded.value < 1) ||
+          (plus != std::string::npos && value < 0)) {
         error = "value out of range in " + token;
         return false;
       }
       rounds.push_back(expanded);
+      if (round.then_clean) {
+        AbortRound clean;
+        clean.text = "clean";
+        rounds.push_back(clean);
+      }
     }
   }
   for (size_t i = 0; i < rounds.size(); ++i) {
     bool last = i + 1 == rounds.size();
+    if (rounds[i].start_pending && rounds[i].then_clean) {
+      error = rounds[i].text + ": pend and clean do not go together";
+      return false;
+    }
     if (rounds[i].start_pending && (last || rounds[i + 1].point != AbortRound::Point::kClean)) {
       error = rounds[i].text + ": pend must be followed by clean";
       return false;
@@ -276,7 +312,7 @@ class Test {
   // Frame preparation
   Plan make_plan(int index);
   void place(Plan& plan);
-  void apply_settings(tmk::Config& config);
+  void apply_settings(tmk::Config& config, int index);
   void program(const tmk::Config& config);
   void start(Plan& plan);
   uint64_t frame_limit(const tmk::Config& config) const;
@@ -290,6 +326,7 @@ class Test {
   void check_invalid_row(const Plan& plan);
   void check_gray(const Plan& plan);
   void check_uniqueness(const Plan& plan, const tmk::FrameResult& model);
+  void check_weights(const Plan& plan, const tmk::FrameResult& model);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
   void trace(const Plan& plan, const tmk::FrameResult& model, const std::vector<std::pair<int, int>>& pixels,
              const std::vector<uint16_t>& disparity, const std::vector<uint8_t>& confidence);
@@ -297,6 +334,8 @@ class Test {
   void measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity);
   void check_accuracy();
   bool run_until_traffic(uint64_t bursts, uint64_t limit);
+  // Runs the started frame until it reaches a point of the held-abort rounds
+  bool run_to_point(const tmk::Config& c, const AbortRound& round);
   // Starts the frame and waits until it has issued its first reads
   bool start_running(Plan& plan);
   void arm_errors(const Plan& plan, uint32_t& expected_cause);
@@ -329,6 +368,7 @@ class Test {
   int invalid_rows_checked_ = 0;
   int gray_frames_checked_ = 0;
   int uniqueness_frames_checked_ = 0;
+  int weight_frames_checked_ = 0;
   // Aborts of the held-abort scenario that met ARVALID waiting, or reads or
   // writes outstanding at the memory
   int aborts_on_held_ar_ = 0;
@@ -342,11 +382,14 @@ class Test {
 // Preparation
 // ---------------------------------------------------------------------------
 
-void Test::apply_settings(tmk::Config& config) {
+void Test::apply_settings(tmk::Config& config, int index) {
   for (const std::string& setting : o_.settings) {
     size_t equals = setting.find('=');
     std::string name = setting.substr(0, equals);
     std::string value = equals == std::string::npos ? "" : setting.substr(equals + 1);
+    // A comma list gives frame k the value k mod its length
+    std::vector<std::string> values = split(value, ',');
+    value = values[static_cast<size_t>(index) % values.size()];
     if (name == "CENSUS" && value == "random") {
       config.census_count = static_cast<uint32_t>(random_.range(1, tmk::kMaxCensusPoints));
       for (int i = 0; i < tmk::kMaxCensusPoints; ++i) {
@@ -415,7 +458,8 @@ Plan Test::make_plan(int index) {
   plan.scene.seed = o_.seed * 1000 + static_cast<uint64_t>(index);
   plan.scene.vertical_shift = o_.vertical_shift;
   // A harness mesh is rendered as identity and replaced after rendering
-  bool row_up[2] = {o_.left_mesh == kMeshRowUp, o_.right_mesh == kMeshRowUp};
+  bool up_left[2] = {o_.left_mesh == kMeshUpLeft, o_.right_mesh == kMeshUpLeft};
+  bool row_up[2] = {o_.left_mesh == kMeshRowUp || up_left[0], o_.right_mesh == kMeshRowUp || up_left[1]};
   if ((!row_up[0] && !tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh)) ||
       (!row_up[1] && !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh))) {
     env_.failures.fail(0, "unknown mesh kind " + o_.left_mesh + " or " + o_.right_mesh);
@@ -432,20 +476,27 @@ Plan Test::make_plan(int index) {
     plan.scene.vertical_shift = static_cast<double>(draw.range(0, 40));
   }
   plan.frame = tmk::render_scene(plan.scene);
+  if (o_.chroma == "random") {
+    // Left chroma only, so the luma that the census matches stays a stereo pair
+    tmk::Random noise(tmk::mix64(plan.scene.seed ^ 0xC4C4));
+    for (uint8_t& sample : plan.frame.left_uv.pixels) {
+      sample = static_cast<uint8_t>(noise.range(0, 255));
+    }
+  }
   plan.mesh_names[0] = tmk::mesh_kind_name(plan.scene.left_mesh);
   plan.mesh_names[1] = tmk::mesh_kind_name(plan.scene.right_mesh);
   if (!o_.randomize) {
     tmk::MeshGrid* meshes[2] = {&plan.frame.left_mesh, &plan.frame.right_mesh};
     for (int camera = 0; camera < 2; ++camera) {
       if (row_up[camera]) {
-        *meshes[camera] = row_up_mesh(width, height);
-        plan.mesh_names[camera] = kMeshRowUp;
+        *meshes[camera] = row_up_mesh(width, height, up_left[camera]);
+        plan.mesh_names[camera] = up_left[camera] ? kMeshUpLeft : kMeshRowUp;
       }
     }
   }
   plan.config = tmk::Config::for_frame(static_cast<uint32_t>(width), static_cast<uint32_t>(height),
                                        static_cast<uint32_t>(levels));
-  apply_settings(plan.config);
+  apply_settings(plan.config, index);
   if (o_.randomize) {
     tmk::Config& c = plan.config;
     c.outside_policy = static_cast<uint32_t>(draw.range(0, 1));
@@ -897,6 +948,49 @@ void Test::check_uniqueness(const Plan& plan, const tmk::FrameResult& model) {
   }
 }
 
+// The colour distances that the frame's weights look up, counted over every
+// pair of a pixel and a neighbour inside the frame within the window, once per
+// pair and without the centre, for each pass. Distance 32 stands for 32 and
+// beyond. A test of the weight table names how many distances from 0 up must
+// occur in both passes, so that a table whose entries differ is exercised
+// entry by entry.
+void Test::check_weights(const Plan& plan, const tmk::FrameResult& model) {
+  const tmk::Config& c = plan.config;
+  const int beyond = 32;
+  std::vector<uint64_t> vertical(beyond + 1, 0);
+  std::vector<uint64_t> horizontal(beyond + 1, 0);
+  int width = static_cast<int>(c.width);
+  int height = static_cast<int>(c.height);
+  auto bucket = [&](size_t p, size_t q) { return std::min(beyond, tmk::yuv_distance(model, p, q) >> c.weight_shift); };
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      size_t p = model.index(x, y);
+      for (int k = 1; k <= tmk::kWindowRadius; ++k) {
+        if (y + k < height) {
+          ++vertical[static_cast<size_t>(bucket(p, model.index(x, y + k)))];
+        }
+        if (x + k < width) {
+          ++horizontal[static_cast<size_t>(bucket(p, model.index(x + k, y)))];
+        }
+      }
+    }
+  }
+  std::string missing;
+  std::string counts;
+  for (int d = 0; d <= beyond; ++d) {
+    counts += format(" %d:%llu/%llu", d, static_cast<unsigned long long>(vertical[static_cast<size_t>(d)]),
+                     static_cast<unsigned long long>(horizontal[static_cast<size_t>(d)]));
+    if (d < o_.expect_weights && (vertical[static_cast<size_t>(d)] == 0 || horizontal[static_cast<size_t>(d)] == 0)) {
+      missing += format(" %d", d);
+    }
+  }
+  ++weight_frames_checked_;
+  std::printf("RESULT weights of %s at shift %u, vertical/horizontal pairs per distance (32 and beyond last):%s\n",
+              describe(plan).c_str(), c.weight_shift, counts.c_str());
+  expect(missing.empty(), format("--expect-weights %d: distances%s do not occur in both passes", o_.expect_weights,
+                                 missing.c_str()));
+}
+
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
   uint64_t failures_before = env_.failures.count();
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
@@ -906,6 +1000,10 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
     return;
   }
   check_coverage(*traffic);
+  std::printf("timing of %s from START: last R beat %llu, first W beat %llu, last W beat %llu cycles\n",
+              describe(plan).c_str(), static_cast<unsigned long long>(traffic->last_read_cycle - plan.start_cycle),
+              static_cast<unsigned long long>(traffic->first_write_cycle - plan.start_cycle),
+              static_cast<unsigned long long>(traffic->last_write_cycle - plan.start_cycle));
   if (exact_counts) {
     expect(record.read_bursts == traffic->read_bursts,
            format("REC_RD_BURSTS %u, memory saw %llu AR", record.read_bursts,
@@ -952,6 +1050,9 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   }
   if (!o_.expect_unique.empty()) {
     check_uniqueness(plan, model);
+  }
+  if (o_.expect_weights) {
+    check_weights(plan, model);
   }
   if (o_.refine_check && (plan.config.median_enable || !plan.config.refine_enable || o_.compare == "none")) {
     env_.failures.fail(env_.cycle(), "the refinement check needs REFINE on, MEDIAN off and the output compared");
@@ -1314,60 +1415,95 @@ void Test::scenario_errors() {
 
 void Test::scenario_reset() {
   reset_and_probe(true);
-  Plan first = make_plan(0);
-  program(first.config);
-  start(first);
-  const tmk::Config& c = first.config;
-  uint64_t half_beats = static_cast<uint64_t>(c.height) * (2 * c.width + c.width) / 16 / 2;
-  bool reached = env_.wait(
-      [&] {
-        FrameTraffic* frame = env_.axi.current();
-        return frame && frame->write_beats >= half_beats;
-      },
-      frame_limit(c), "half of the frame's write beats");
-  if (!reached) {
-    return;
-  }
-  env_.run(static_cast<uint64_t>(random_.range(0, 40)));
-  if (o_.reset_order == "abort") {
-    env_.write(tmk::reg::kCtrl, kCtrlAbort);
-    if (!env_.wait_status(kStatusIdle, true, frame_limit(c), "STATUS.IDLE after ABORT")) {
+  // Without --reset-at one reset meets half of the frame's write beats
+  std::vector<AbortRound> points(1);
+  if (!o_.reset_at.empty()) {
+    std::string error;
+    points.clear();
+    if (!parse_rounds(o_.reset_at + ",clean", points, error)) {
+      env_.failures.fail(0, "--reset-at: " + error);
       return;
     }
-    expect(env_.axi.quiet(), "STATUS.IDLE while the memory model still holds transactions:\n" + env_.axi.dump());
-    std::printf("abort then reset at cycle %llu\n", static_cast<unsigned long long>(env_.cycle()));
-    env_.axi.forget_frames();
-    env_.split_on_irq = false;
-    env_.assert_reset(false);
-    env_.run(6);
-    env_.release_reset();
-    env_.split_on_irq = true;
-  } else {
-    std::printf("port and block reset at cycle %llu\n%s", static_cast<unsigned long long>(env_.cycle()),
-                env_.axi.dump().c_str());
-    env_.assert_reset(true);
-    env_.axi.forget_frames();
-    env_.run(6);
-    env_.release_reset();
+    points.erase(std::remove_if(points.begin(), points.end(),
+                                [](const AbortRound& round) { return round.point == AbortRound::Point::kClean; }),
+                 points.end());
+    for (const AbortRound& point : points) {
+      if (point.hold_ar || point.hold_r || point.hold_b || point.start_pending) {
+        env_.failures.fail(0, "--reset-at takes points without holds or pend, not " + point.text);
+        return;
+      }
+    }
   }
-  uint32_t id = env_.read(tmk::reg::kId);
-  expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
-  uint32_t status = env_.read(tmk::reg::kStatus);
-  expect(status == kStatusReset, format("STATUS after reset 0x%02x", status));
-  expect(env_.read(tmk::reg::kSeq) == 0, "SEQ not zero after reset");
-  expect(env_.read(tmk::reg::kRecAck) == 0, "REC_ACK not zero after reset");
-  env_.write(tmk::reg::kIntEnable, kIntDone);
-  seq_ = 0;
+  int index = 0;
+  for (const AbortRound& point : points) {
+    Plan first = make_plan(index++);
+    program(first.config);
+    start(first);
+    const tmk::Config& c = first.config;
+    if (point.point == AbortRound::Point::kClean) {
+      uint64_t half_beats = static_cast<uint64_t>(c.height) * (2 * c.width + c.width) / 16 / 2;
+      bool reached = env_.wait(
+          [&] {
+            FrameTraffic* frame = env_.axi.current();
+            return frame && frame->write_beats >= half_beats;
+          },
+          frame_limit(c), "half of the frame's write beats");
+      if (!reached) {
+        return;
+      }
+      env_.run(static_cast<uint64_t>(random_.range(0, 40)));
+    } else {
+      if (point.point == AbortRound::Point::kStart) {
+        env_.run(static_cast<uint64_t>(point.value));
+      } else if (!run_to_point(c, point)) {
+        return;
+      } else {
+        env_.run(static_cast<uint64_t>(std::max<int64_t>(0, point.delay)));
+      }
+      expect(!env_.irq(), format("reset at %s: the frame ended before the reset", point.text.c_str()));
+      std::printf("reset at %s, %llu cycles after START\n", point.text.c_str(),
+                  static_cast<unsigned long long>(env_.cycle() - first.start_cycle));
+    }
+    if (o_.reset_order == "abort") {
+      env_.write(tmk::reg::kCtrl, kCtrlAbort);
+      if (!env_.wait_status(kStatusIdle, true, frame_limit(c), "STATUS.IDLE after ABORT")) {
+        return;
+      }
+      expect(env_.axi.quiet(), "STATUS.IDLE while the memory model still holds transactions:\n" + env_.axi.dump());
+      std::printf("abort then reset at cycle %llu\n", static_cast<unsigned long long>(env_.cycle()));
+      env_.axi.forget_frames();
+      env_.split_on_irq = false;
+      env_.assert_reset(false);
+      env_.run(6);
+      env_.release_reset();
+      env_.split_on_irq = true;
+    } else {
+      std::printf("port and block reset at cycle %llu\n%s", static_cast<unsigned long long>(env_.cycle()),
+                  env_.axi.dump().c_str());
+      env_.assert_reset(true);
+      env_.axi.forget_frames();
+      env_.run(6);
+      env_.release_reset();
+    }
+    uint32_t id = env_.read(tmk::reg::kId);
+    expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
+    uint32_t status = env_.read(tmk::reg::kStatus);
+    expect(status == kStatusReset, format("STATUS after reset 0x%02x", status));
+    expect(env_.read(tmk::reg::kSeq) == 0, "SEQ not zero after reset");
+    expect(env_.read(tmk::reg::kRecAck) == 0, "REC_ACK not zero after reset");
+    env_.write(tmk::reg::kIntEnable, kIntDone);
+    seq_ = 0;
 
-  Plan second = make_plan(1);
-  program(second.config);
-  start(second);
-  Record record;
-  FrameTraffic* traffic = nullptr;
-  if (!wait_end(second.config, record, traffic, true)) {
-    return;
+    Plan second = make_plan(index++);
+    program(second.config);
+    start(second);
+    Record record;
+    FrameTraffic* traffic = nullptr;
+    if (!wait_end(second.config, record, traffic, true)) {
+      return;
+    }
+    check_good(second, record, traffic, true);
   }
-  check_good(second, record, traffic, true);
 }
 
 void Test::scenario_regs() {
@@ -1807,6 +1943,33 @@ void Test::scenario_held_abort() {
   expect(env_.axi.quiet(), "memory model not quiet after the last frame");
 }
 
+bool Test::run_to_point(const tmk::Config& c, const AbortRound& round) {
+  uint32_t row = static_cast<uint32_t>(round.value < 0 ? c.height + round.value : round.value);
+  uint64_t beats_per_row = 3ull * c.width / 16;
+  std::function<bool()> reached;
+  if (round.point == AbortRound::Point::kReads) {
+    reached = [&] {
+      FrameTraffic* frame = env_.axi.current();
+      return frame && frame->read_bursts >= static_cast<uint64_t>(round.value);
+    };
+  } else if (round.point == AbortRound::Point::kSourceRow) {
+    reached = [&] {
+      FrameTraffic* frame = env_.axi.current();
+      return frame && frame->left_luma_rows > row;
+    };
+  } else {
+    reached = [&] {
+      FrameTraffic* frame = env_.axi.current();
+      return frame && frame->write_beats >= row * beats_per_row;
+    };
+  }
+  if (round.point != AbortRound::Point::kReads && row >= c.height) {
+    env_.failures.fail(env_.cycle(), format("%s: row outside a frame of %u rows", round.text.c_str(), c.height));
+    return false;
+  }
+  return env_.wait(reached, frame_limit(c), round.text);
+}
+
 bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   Plan plan = make_plan(index++);
   const tmk::Config& c = plan.config;
@@ -1825,32 +1988,16 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     start(plan);
     env_.run(static_cast<uint64_t>(round.value));
     before = static_cast<uint64_t>(round.value);
-  } else {
+  } else if (round.delay >= 0) {
     start(plan);
-    uint32_t row = static_cast<uint32_t>(round.value < 0 ? c.height + round.value : round.value);
-    uint64_t beats_per_row = 3ull * c.width / 16;
-    std::function<bool()> reached;
-    if (round.point == AbortRound::Point::kReads) {
-      reached = [&] {
-        FrameTraffic* frame = env_.axi.current();
-        return frame && frame->read_bursts >= static_cast<uint64_t>(round.value);
-      };
-    } else if (round.point == AbortRound::Point::kSourceRow) {
-      reached = [&] {
-        FrameTraffic* frame = env_.axi.current();
-        return frame && frame->left_luma_rows > row;
-      };
-    } else {
-      reached = [&] {
-        FrameTraffic* frame = env_.axi.current();
-        return frame && frame->write_beats >= row * beats_per_row;
-      };
-    }
-    if (round.point != AbortRound::Point::kReads && row >= c.height) {
-      env_.failures.fail(env_.cycle(), format("%s: row outside a frame of %u rows", round.text.c_str(), c.height));
+    if (!run_to_point(c, round)) {
       return false;
     }
-    if (!env_.wait(reached, frame_limit(c), round.text)) {
+    env_.run(static_cast<uint64_t>(round.delay));
+    before = static_cast<uint64_t>(round.delay);
+  } else {
+    start(plan);
+    if (!run_to_point(c, round)) {
       return false;
     }
 
@@ -1936,6 +2083,12 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     env_.failures.fail(env_.cycle(), "no traffic record for the aborted frame");
     return false;
   }
+  size_t written = 0;
+  for (uint8_t count : traffic->disparity_count) {
+    written += count != 0;
+  }
+  std::printf("round %s: the aborted frame wrote %zu of %zu disparity bytes\n", round.text.c_str(), written,
+              traffic->disparity_count.size());
   // The counters count what happened up to the end. With a START pending the
   // next frame's first reads may fall before the interrupt that splits traffic.
   if (!round.start_pending) {
@@ -2004,6 +2157,9 @@ void Test::report_cover() {
   }
   if (!o_.expect_unique.empty()) {
     expect(uniqueness_frames_checked_ > 0, "--expect-unique given, but no frame reached the check");
+  }
+  if (o_.expect_weights) {
+    expect(weight_frames_checked_ > 0, "--expect-weights given, but no frame reached the check");
   }
   if (o_.aw_after_w) {
     expect(c.w_before_aw > 0, "cover: no W beat was accepted ahead of its AW while AWREADY waited for WVALID");

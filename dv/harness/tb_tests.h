@@ -14,6 +14,9 @@ struct Options {
   int height = 32;
   int ndisp = 32;
   std::string scene = "mixed";
+  // "random" replaces the rendered left chroma by random bytes, so that colour
+  // distances reach the whole range of 0 to 765
+  std::string chroma = "rendered";
   std::string left_mesh = "identity";
   std::string right_mesh = "identity";
   double vertical_shift = 40.0;
@@ -21,6 +24,8 @@ struct Options {
   std::string memory = "random";
   std::vector<std::string> errors;
   std::string reset_order;
+  // Point of the reset in the reset scenario, in the syntax of a held-abort round
+  std::string reset_at;
   int frames = 1;
   bool back_to_back = false;
   bool vary = false;
@@ -41,6 +46,9 @@ struct Options {
   bool expect_gray = false;
   // What each frame must show of the uniqueness and margin tests: ties, ratio, margin
   std::vector<std::string> expect_unique;
+  // Colour distances 0 to N-1 (32 stands for 32 and beyond) that each pass must
+  // meet between a pixel and a neighbour inside the frame, 0 for no check
+  int expect_weights = 0;
   // Rounds of the held-abort scenario, comma-separated
   std::string aborts;
   uint64_t timeout = 0;
