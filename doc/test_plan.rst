@@ -46,8 +46,10 @@ One test can be run by hand, for example::
      - Frame size and disparity levels, also the renderer's disparity range
    * - ``--scene``
      - Scene kind, or a comma list with one kind per frame
+   * - ``--chroma``
+     - ``rendered`` (default) or ``random``, which replaces the left chroma plane by random bytes (see `Weight checks`_)
    * - ``--left-mesh``, ``--right-mesh``, ``--shift``
-     - Mesh kind per camera and the vertical mesh's shift in rows
+     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row) and ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside)
    * - ``--memory``
      - ``ideal``, ``random`` or ``fixed`` (see below)
    * - ``--layout``
@@ -58,16 +60,18 @@ One test can be run by hand, for example::
      - ``rd`` or ``wr``, ``slverr`` or ``decerr``, on the first burst touching row ``H/2`` of the left luma or disparity plane, or ``:row=R`` or ``:burst=N`` (the N-th burst of that direction)
    * - ``--pending``
      - With ``--error``, the next frame's START is pending when the error hits
-   * - ``--reset-order``
-     - ``port`` or ``abort`` for the reset scenario
+   * - ``--reset-order``, ``--reset-at``
+     - ``port`` or ``abort`` for the reset scenario, and the points of its resets in the syntax of the held-abort rounds (see `Aborts and resets at the frame end`_). Without ``--reset-at`` one reset follows half of the frame's write beats
    * - ``--set``
-     - A register value (``POST_CTRL=2``), or ``CENSUS=random`` and ``WEIGHTS=random``
+     - A register value (``POST_CTRL=2``), a comma list with one value per frame (``WEIGHT_SHIFT=0,4,7``, repeated when the frames outnumber it), or ``CENSUS=random`` and ``WEIGHTS=random``
    * - ``--compare``
      - ``all`` (disparity, validity and confidence), ``disp`` (disparity and validity) or ``none``
    * - ``--limit``, ``--accuracy``, ``--refine-check``
      - Throughput limit in cycles per pixel, the accuracy target, the refinement target
    * - ``--expect-invalid-row``, ``--expect-gray``, ``--expect-unique``
      - Checks of the output against the specification beside the model comparison (see `Uniqueness and margin checks`_ for the last two)
+   * - ``--expect-weights``
+     - The colour distances that each frame must look up in both passes (see `Weight checks`_)
    * - ``--aborts``
      - The rounds of the ``held-abort`` scenario (see `Aborts with held reads`_)
    * - ``--seed``, ``--timeout``
@@ -515,6 +519,40 @@ Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
 
+Weight checks
+=============
+
+Every pixel compared with the model checks the weights only where the scene
+and the configuration let a wrong weight change a sum that reaches the output.
+The default table gives one code to the five distances 1 to 4, so a distance
+off by one is mostly invisible under it, and the rendered scenes never have a
+colour distance above 255, so a sum of the three differences held in 8 bits
+would pass every frame. The weight tests therefore use a table, a shift and
+scenes chosen to make each rule matter, and they say so in the log.
+
+The tests named ``weights_*`` that do not draw their tables use one fixed
+table, and two of them change only its entry 0. Its registers are ``WEIGHT_TABLE0`` 0x02461357, ``WEIGHT_TABLE1``
+0x41503726, ``WEIGHT_TABLE2`` 0x20625173 and ``WEIGHT_TABLE3`` 0x77372615.
+Every entry has a code that differs from both neighbours and from the entries
+8 and 16 away, so an entry taken from the wrong place or the wrong register
+changes a weight, and the table holds every code from 0 to 7. The last
+register also writes 7 into the places of entries 30 and 31, which must be
+ignored, so distances 30 and 31 weigh 0 only if the block never stores them.
+These tests run with refinement on, the median off, and the uniqueness test
+and usually the left-right check off, so that every pixel is valid and its
+refined disparity and confidence show its sums.
+
+``--expect-weights N`` counts, in the model's rectified planes, the distance
+(after the shift) of every pair of a pixel and a neighbour up to 15 rows below
+or 15 columns to the right inside the frame, once for each pass, and prints
+the counts. The test fails when a distance from 0 to ``N - 1`` does not occur
+in both passes, where 32 stands for 32 and beyond. So ``--expect-weights 33``
+requires every table entry, both ignored places and a distance beyond the
+table. ``--chroma random`` replaces the rendered left chroma plane by random
+bytes drawn from the scene seed, so that the distances reach the whole range
+of 0 to 765. The luma planes stay a stereo pair, so matching still works, and
+the chroma acts only on the weights.
+
 Uniqueness and margin checks
 ============================
 
@@ -744,6 +782,45 @@ uniqueness and margin tests stay off in it.
    * - ``accuracy_320x240_d64``
      - path, refine, conf, lr, median
      - Accuracy target on the accuracy scene set, every pixel also compared with the model
+   * - ``weights_table_shift2``
+     - path, census, refine, conf
+     - The weight table above at shift 2 on a mixed scene, every distance from 0 to 31 and beyond in both passes (``--expect-weights 33``), every pixel valid and compared
+   * - ``weights_table_shift0_lr``
+     - path, census, refine, conf, lr
+     - The same table at shift 0, with the left-right check at threshold 0 and the margin floor 8, so that the column weight sums and the total weights decide validity
+   * - ``weights_chroma_shift4``, ``weights_chroma_shift7``
+     - path, census, refine, conf
+     - Random left chroma (``--chroma random``), so that distances of 256 to 765 occur, at shifts 4 and 7. At shift 4 every table entry and a distance beyond the table occur, and at shift 7 distances 0 to 4
+   * - ``weights_b2b_shift_table``
+     - path, census, refine, conf, lr
+     - Three frames back to back with a new size, range and scene each, a random table each and the shifts 0, 4 and 7, so that the next frame's table and shift sit in the working registers while a frame runs
+   * - ``weights_smallest_frame``, ``weights_smallest_lr_margin``
+     - path, census, refine, conf (and lr)
+     - The table above on the smallest frame, 16 by 16 at 16 levels, where every window meets all four frame edges and all but one pixel of the last row come from phantom steps. The second test adds the left-right check at threshold 0 and the margin floor 4
+   * - ``weights_smallest_d128``
+     - path, census, refine, conf, lr, median
+     - The same frame at 128 levels, eight groups per pixel, in the reset configuration apart from the table
+   * - ``weights_widest_rows``
+     - path, census, refine, conf, lr
+     - The table above on 1280 by 16 pixels, the widest rows, with ideal memory
+   * - ``weights_tallest_columns``
+     - path, census, refine, conf, lr
+     - The table above on 16 by 800 pixels, the tallest frame, with ideal memory
+   * - ``weights_left_outside_invalid``, ``weights_left_outside_replicate``
+     - path, mesh, census, refine, conf
+     - The left mesh ``upleft`` under both outside policies, so that row 0 and column 0 of the left camera lie outside. Under the invalid policy those pixels are flagged and row 0 must be invalid (``--expect-invalid-row 0``), and their neighbours must keep the weights that the colours give, because invalid flags never change a weight
+   * - ``weights_centre_zero``
+     - path, census, refine, conf, lr
+     - The table above with code 0 at distance 0 (``WEIGHT_TABLE0`` 0x02461350), so that a pixel and every neighbour of its own colour weigh 0, with the left-right check on
+   * - ``weights_gray_zero_centre``
+     - path, census, refine, conf, lr, median
+     - A uniform gray frame under that table, where every weight, every ``Sv`` and every ``Wt`` is 0 and every ``H`` ties at 0, with the left-right check at threshold 0 and the margin floor 64. Every pixel must be valid at disparity 0 with confidence 0 (``--expect-gray``)
+   * - ``phantom_abort_sweep``
+     - regs, path, errors
+     - ABORT at every 25th cycle from 1,000 to 1,400 after START of a 16 by 16 frame, each followed by a clean frame (see `Aborts and resets at the frame end`_)
+   * - ``phantom_reset_sweep``
+     - path, reset
+     - ``rst_ni`` and the port reset together at the same points, each followed by a clean frame
 
 Aborts with held reads
 ======================
@@ -772,7 +849,11 @@ back:
      - a frame that runs to its end
 
 A negative row counts from the frame end (``-1`` is the last row), and
-``A..B`` or ``A..B:STEP`` makes one round per value. The flags ``/ar``, ``/r``
+``A..B`` or ``A..B:STEP`` makes one round per value. A point other than
+``start+N`` may take a delay, as in ``row=-1+0..40:8``, and the range then
+applies to the delay. The ABORT is written exactly that many cycles after the
+point, without holds or a random lead. With ``/clean`` every round of a range
+is followed by a clean frame. The flags ``/ar``, ``/r``
 and ``/b`` hold ARREADY low, withhold R beats or withhold B responses. After
 ``start+N`` the holds run from START. After any other point they begin at the
 point, and the round waits until ARVALID waits under ``/ar``, a read is
@@ -804,6 +885,31 @@ withheld R.
 The skids cannot be seen from the ports, so a request held in one is inferred
 from a waiting AR. The assertions at the end of ``tmk_top`` check at every
 frame start and between frames that no skid or client holds a request.
+
+Aborts and resets at the frame end
+==================================
+
+The last 15 output pixels of a frame are formed during the 15 phantom column
+steps, after the last column of the last row. An abort or a reset in those
+steps must leave nothing behind, or the next frame starts with phantom steps
+or an end-of-frame flag of the old one. The ports do not show the phantom
+steps, so ``phantom_abort_sweep`` and ``phantom_reset_sweep`` place their
+points from the frame's timing, which every compared frame prints.
+
+With ideal memory the timeline from START does not depend on the pixels. The
+16 by 16 frame at 16 levels, with the median and the left-right check off,
+takes its last R beat 493 cycles after START, its first W beat at 884 and its
+last W beat at 1,411. Output pixel (0, 0) needs every source row of a 16-row
+frame and pixel (15, 0) comes 15 steps after it, so the latency ``L`` from
+forming the last pixel of a burst to its W beat is at most 884 - 493 - 30 =
+361 cycles. The phantom steps end when pixel (15, 15) is formed, at 1,411 -
+``L``, and take at least 30 cycles at two cycles a step (the frame writes a
+row of 16 pixels every 35 cycles). For any ``L`` from 11 to 361 they lie
+between cycles 1,000 and 1,400, and points 25 cycles apart put at least one
+ABORT and one reset inside them. A change of the block's latency moves the
+span, so the points must be checked against the printed timing again when it
+changes. The aborted rounds print how many disparity bytes they wrote, which
+rises by one row every one or two points, as the timeline says.
 
 Random draws
 ============
