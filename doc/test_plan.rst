@@ -525,9 +525,9 @@ Weight checks
 Every pixel compared with the model checks the weights only where the scene
 and the configuration let a wrong weight change a sum that reaches the output.
 The default table gives one code to the five distances 1 to 4, so a distance
-off by one is mostly invisible under it, and the rendered scenes never have a
-colour distance above 255, so a sum of the three differences held in 8 bits
-would pass every frame. The weight tests therefore use a table, a shift and
+off by one is mostly invisible under it, and rendered colours seldom lie more
+than 255 apart, so a sum of the three differences held in 8 bits would go
+unseen. The weight tests therefore use a table, a shift and
 scenes chosen to make each rule matter, and they say so in the log.
 
 The tests named ``weights_*`` that do not draw their tables use one fixed
