@@ -73,9 +73,11 @@ package tmk_pkg;
   localparam int unsigned ColWeightWidth = 11;
   localparam int unsigned TotalWeightWidth = 22;
   localparam int unsigned NormCostWidth = 14;
+  localparam int unsigned UniquenessWidth = 8;
   localparam int unsigned MarginFloorWidth = 8;
   localparam int unsigned OutDispWidth = 16;
   localparam int unsigned ConfWidth = 8;
+  localparam int unsigned ConfGainWidth = 3;
   localparam int unsigned FracWidth = 6;
   localparam int unsigned RdTagWidth = 8;
   localparam int unsigned BeatWidth = 4;
@@ -213,13 +215,13 @@ package tmk_pkg;
     tmk_census_point_t [CensusPointCount-1:0] census_point;
     logic [2:0]                               weight_shift;
     wcode_t [WeightTableSize-1:0]             weight_table;
-    logic [7:0]                               uniqueness;
+    logic [UniquenessWidth-1:0]               uniqueness;
     logic [MarginFloorWidth-1:0]              margin_floor;
     logic                                     lr_enable;
     logic [DispWidth-1:0]                     lr_threshold;
     logic                                     median_enable;
     logic                                     refine_enable;
-    logic [2:0]                               conf_gain;
+    logic [ConfGainWidth-1:0]                 conf_gain;
   } tmk_frame_cfg_t;
 
   // Error events and per-frame counter increments, one-cycle pulses

@@ -96,7 +96,7 @@ module tmk_regs
 
   // Reset values and writable bits
   localparam int unsigned MeshStrideReset = ((8 * (Cfg.MaxWidth / 16 + 1) + 63) / 64) * 64;
-  localparam logic [7:0] UniquenessRatioReset = 8'd1;
+  localparam logic [UniquenessWidth-1:0] UniquenessRatioReset = UniquenessWidth'(1);
   localparam logic [MarginFloorWidth-1:0] MarginFloorReset = '0;
 
   // Default census pattern, DY in [11:8] and DX in [3:0], two's complement
@@ -144,7 +144,7 @@ module tmk_regs
     case (index)
       RegFrameWidth, RegFrameHeight: return 32'h0000_07FF;
       RegNdisp: return 32'h0000_00FF;
-      RegUniqueness: return 32'h0000_FFFF;
+      RegUniqueness: return word_t'({{MarginFloorWidth{1'b1}}, {UniquenessWidth{1'b1}}});
       RegOutside: return 32'h0000_0001;
       RegCensusCount: return 32'h0000_001F;
       RegWeightShift, RegConfCtrl: return 32'h0000_0007;
@@ -194,13 +194,13 @@ module tmk_regs
     for (int unsigned entry = 0; entry < WeightTableSize; entry++) begin
       result.weight_table[entry] = config_words[RegWeightTable+entry/8][4*(entry%8)+:3];
     end
-    result.uniqueness    = config_words[RegUniqueness][7:0];
-    result.margin_floor  = config_words[RegUniqueness][8+:MarginFloorWidth];
+    result.uniqueness    = config_words[RegUniqueness][UniquenessWidth-1:0];
+    result.margin_floor  = config_words[RegUniqueness][UniquenessWidth+:MarginFloorWidth];
     result.lr_enable     = config_words[RegLrCtrl][0];
     result.lr_threshold  = config_words[RegLrCtrl][8+:DispWidth];
     result.median_enable = config_words[RegPostCtrl][0];
     result.refine_enable = config_words[RegPostCtrl][1];
-    result.conf_gain     = config_words[RegConfCtrl][2:0];
+    result.conf_gain     = config_words[RegConfCtrl][ConfGainWidth-1:0];
     return result;
   endfunction
 

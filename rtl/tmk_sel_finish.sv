@@ -13,10 +13,10 @@ module tmk_sel_finish
     input  logic                                                rst_ni,
     input  logic                                                flush_i,
     input  logic          [         DispWidth:0]                ndisp_i,
-    input  logic          [                 7:0]                uniqueness_i,
+    input  logic          [ UniquenessWidth-1:0]                uniqueness_i,
     input  logic          [MarginFloorWidth-1:0]                margin_floor_i,
     input  logic                                                refine_enable_i,
-    input  logic          [                 2:0]                conf_gain_i,
+    input  logic          [   ConfGainWidth-1:0]                conf_gain_i,
     input  logic                                                valid_i,
     input  logic          [                 3:0][ KeyWidth-1:0] key_i,
     input  logic          [                 3:0][DispWidth-1:0] idx_i,
@@ -37,11 +37,17 @@ module tmk_sel_finish
   localparam int unsigned ConfStart = 3;
   localparam int unsigned ConfSteps = 8;
   localparam int unsigned DenWidth = HSumWidth + 1;
-  localparam int unsigned ProductWidth = HSumWidth + 8;
+  localparam int unsigned RatioPartialWidth = HSumWidth + 3;
+  localparam int unsigned RatioSumWidth = HSumWidth + 5;
+  localparam int unsigned ProductWidth = HSumWidth + UniquenessWidth;
   localparam int unsigned FloorPartialWidth = TotalWeightWidth + 2;
   localparam int unsigned FloorSumWidth = TotalWeightWidth + 4;
   localparam int unsigned FloorProductWidth = TotalWeightWidth + MarginFloorWidth;
   localparam int unsigned FloorProductBound = (2 ** MarginFloorWidth - 1) * TotalWeightBound;
+  // The margin gap is counted in steps of 1/512 of a bit
+  localparam int unsigned MarginScaleWidth = 9;
+  localparam int unsigned ConfScaledWidth = ConfSteps + 2 ** ConfGainWidth;
+  localparam int unsigned SubpixelWidth = 4;
 
   typedef logic [DispWidth-1:0] disp_t;
   typedef logic [DenWidth-1:0] den_t;
@@ -70,8 +76,8 @@ module tmk_sel_finish
     hsum_t                             conf_rem;
     logic [ConfSteps-1:0]              conf_quot;
     // uniqueness
-    logic [3:0][HSumWidth+2:0]         partial;
-    logic [1:0][HSumWidth+4:0]         partial_sum;
+    logic [3:0][RatioPartialWidth-1:0] partial;
+    logic [1:0][RatioSumWidth-1:0]     partial_sum;
     logic [ProductWidth-1:0]           product;
     logic                              unique_on;
     logic                              unique_fail;
@@ -141,8 +147,8 @@ module tmk_sel_finish
     stage_d[2].conf_valid = stage_q[1].c2_exists && (stage_q[1].c2 != '0);
     stage_d[2].unique_on = uniqueness_i != '0;
     for (int k = 0; k < 4; k++) begin
-      stage_d[2].partial[k] = (uniqueness_i[2*k] ? (HSumWidth + 3)'(stage_q[1].c2) : '0) +
-          (uniqueness_i[2*k+1] ? (HSumWidth + 3)'({stage_q[1].c2, 1'b0}) : '0);
+      stage_d[2].partial[k] = (uniqueness_i[2*k] ? RatioPartialWidth'(stage_q[1].c2) : '0) +
+          (uniqueness_i[2*k+1] ? RatioPartialWidth'({stage_q[1].c2, 1'b0}) : '0);
       stage_d[2].floor_partial[k] =
           (margin_floor_i[2*k] ? FloorPartialWidth'(stage_q[1].total_weight) : '0) +
           (margin_floor_i[2*k+1] ? FloorPartialWidth'({stage_q[1].total_weight, 1'b0}) : '0);
@@ -160,8 +166,8 @@ module tmk_sel_finish
     stage_d[3].conf_rem  = stage_q[2].c1_zero ? '0 : stage_q[2].margin;
     stage_d[3].conf_quot = '0;
     for (int k = 0; k < 2; k++) begin
-      stage_d[3].partial_sum[k] = (HSumWidth + 5)'(stage_q[2].partial[2*k]) +
-          (HSumWidth + 5)'({stage_q[2].partial[2*k+1], 2'b00});
+      stage_d[3].partial_sum[k] = RatioSumWidth'(stage_q[2].partial[2*k]) +
+          RatioSumWidth'({stage_q[2].partial[2*k+1], 2'b00});
       stage_d[3].floor_partial_sum[k] = FloorSumWidth'(stage_q[2].floor_partial[2*k]) +
           FloorSumWidth'({stage_q[2].floor_partial[2*k+1], 2'b00});
     end
@@ -201,13 +207,14 @@ module tmk_sel_finish
       // 256 C1 >= (256 - r) C2 is r C2 >= 256 (C2 - C1), off at r = 0
       if (s == 5) begin
         stage_d[s].unique_fail = stage_q[s-1].unique_on && stage_q[s-1].c2_exists &&
-            (stage_q[s-1].product >= {stage_q[s-1].margin, 8'h00});
+            (stage_q[s-1].product >= {stage_q[s-1].margin, UniquenessWidth'(0)});
       end
 
       // 512 (C2 - C1) < f Wt, never at f = 0
       if (s == 5) begin
         stage_d[s].margin_fail = stage_q[s-1].c2_exists &&
-            ({stage_q[s-1].margin, 9'h000} < (HSumWidth + 9)'(stage_q[s-1].floor_product));
+            ({stage_q[s-1].margin, MarginScaleWidth'(0)} <
+             (HSumWidth + MarginScaleWidth)'(stage_q[s-1].floor_product));
       end
     end
   end
@@ -227,9 +234,9 @@ module tmk_sel_finish
   end
 
   // Result
-  logic [15:0] conf_scaled;
-  logic [8:0] conf_quotient;
-  logic [3:0] delta;
+  logic [ConfScaledWidth-1:0] conf_scaled;
+  logic [ConfSteps:0] conf_quotient;
+  logic [SubpixelWidth-1:0] delta;
   logic [OutDispWidth-1:0] disp_base;
   tmk_left_res_t res_d;
   tmk_left_res_t res_q;
@@ -237,9 +244,9 @@ module tmk_sel_finish
 
   always_comb begin
     conf_quotient = {stage_q[Stages].c1_zero, stage_q[Stages].conf_quot};
-    conf_scaled = 16'(conf_quotient) << conf_gain_i;
-    delta = 4'((6'(stage_q[Stages].refine_quot) + 6'd2) >> 2);
-    disp_base = OutDispWidth'({stage_q[Stages].d1, 4'b0000});
+    conf_scaled = ConfScaledWidth'(conf_quotient) << conf_gain_i;
+    delta = SubpixelWidth'((stage_q[Stages].refine_quot + (RefineSteps + 1)'(2)) >> 2);
+    disp_base = OutDispWidth'({stage_q[Stages].d1, SubpixelWidth'(0)});
 
     res_d = '0;
     res_d.d1 = stage_q[Stages].d1;
@@ -257,10 +264,10 @@ module tmk_sel_finish
     end
     if (!stage_q[Stages].conf_valid) begin
       res_d.conf = '0;
-    end else if (conf_scaled > 16'd255) begin
-      res_d.conf = 8'd255;
+    end else if (conf_scaled > ConfScaledWidth'(2 ** ConfWidth - 1)) begin
+      res_d.conf = '1;
     end else begin
-      res_d.conf = conf_scaled[7:0];
+      res_d.conf = conf_scaled[ConfWidth-1:0];
     end
   end
 
@@ -305,7 +312,8 @@ module tmk_sel_finish
   else $error("tmk_sel_finish: floor product beyond its bound");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[Stages] && stage_q[Stages].refine |-> stage_q[Stages].refine_quot <= 6'd32)
+      valid_q[Stages] && stage_q[Stages].refine |->
+      stage_q[Stages].refine_quot <= (RefineSteps + 1)'(2 ** RefineSteps))
   else $error("tmk_sel_finish: refinement quotient beyond 32");
 `endif
 
