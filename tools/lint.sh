@@ -35,7 +35,7 @@ run slang-sim slang_lint -f rtl/tmk.f --top tmk_top
 run slang-syn slang_lint -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top tmk_top
 
 # Synthesis RAM mapping at the shapes the design uses, plus the flop fallback
-for shape in 1280x72 1280x36 1280x32 256x128 640x16 64x64; do
+for shape in 1280x74 1280x34 1280x40 256x32 128x128 123x128 64x64; do
   run "ram-syn-$shape" verilator_lint syn/asap7/tmk_ram_sp.sv syn/asap7/fakeram7_bb.sv \
     --top-module tmk_ram_sp -GDepth="${shape%x*}" -GWidth="${shape#*x}"
 done
