@@ -37,56 +37,63 @@ module tmk_sel_finish
   localparam int unsigned ConfStart = 3;
   localparam int unsigned ConfSteps = 8;
   localparam int unsigned DenWidth = HSumWidth + 1;
-  localparam int unsigned RatioPartialWidth = HSumWidth + 3;
-  localparam int unsigned RatioSumWidth = HSumWidth + 5;
-  localparam int unsigned ProductWidth = HSumWidth + UniquenessWidth;
-  localparam int unsigned FloorPartialWidth = TotalWeightWidth + 2;
-  localparam int unsigned FloorSumWidth = TotalWeightWidth + 4;
-  localparam int unsigned FloorProductWidth = TotalWeightWidth + MarginFloorWidth;
   localparam int unsigned FloorProductBound = (2 ** MarginFloorWidth - 1) * TotalWeightBound;
   // The margin gap is counted in steps of 1/512 of a bit
   localparam int unsigned MarginScaleWidth = 9;
   localparam int unsigned ConfScaledWidth = ConfSteps + 2 ** ConfGainWidth;
   localparam int unsigned SubpixelWidth = 4;
 
+  // Shift-add products r C2 and f Wt
+  localparam int unsigned Products = 2;
+  localparam int unsigned ProductRatio = 0;
+  localparam int unsigned ProductFloor = 1;
+  localparam int unsigned DigitWidth = 2;
+  localparam int unsigned Digits = 4;
+  localparam int unsigned MultiplierWidth = DigitWidth * Digits;
+  localparam int unsigned OperandWidth =
+      HSumWidth > TotalWeightWidth ? HSumWidth : TotalWeightWidth;
+  localparam int unsigned PartialWidth = OperandWidth + DigitWidth;
+  localparam int unsigned PartialSumWidth = OperandWidth + 2 * DigitWidth;
+  localparam int unsigned ProductWidth = OperandWidth + MultiplierWidth;
+
   typedef logic [DispWidth-1:0] disp_t;
   typedef logic [DenWidth-1:0] den_t;
 
   typedef struct packed {
-    disp_t                             d1;
-    hsum_t                             c1;
-    hsum_t                             c2;
-    logic                              c2_exists;
-    logic                              refine;
-    coord_t                            x;
-    coord_t                            y;
-    logic                              inv_left;
-    logic                              frame_last;
+    logic [Digits-1:0][PartialWidth-1:0]      partial;
+    logic [Digits/2-1:0][PartialSumWidth-1:0] partial_sum;
+    logic [ProductWidth-1:0]                  result;
+  } product_t;
+
+  typedef struct packed {
+    disp_t                       d1;
+    hsum_t                       c1;
+    hsum_t                       c2;
+    logic                        c2_exists;
+    logic                        refine;
+    coord_t                      x;
+    coord_t                      y;
+    logic                        inv_left;
+    logic                        frame_last;
     // refinement
-    den_t                              minus_excess;
-    den_t                              plus_excess;
-    den_t                              den;
-    den_t                              refine_rem;
-    logic                              negative;
-    logic [RefineSteps:0]              refine_quot;
+    den_t                        minus_excess;
+    den_t                        plus_excess;
+    den_t                        den;
+    den_t                        refine_rem;
+    logic                        negative;
+    logic [RefineSteps:0]        refine_quot;
     // confidence
-    hsum_t                             margin;
-    logic                              c1_zero;
-    logic                              conf_valid;
-    hsum_t                             conf_rem;
-    logic [ConfSteps-1:0]              conf_quot;
-    // uniqueness
-    logic [3:0][RatioPartialWidth-1:0] partial;
-    logic [1:0][RatioSumWidth-1:0]     partial_sum;
-    logic [ProductWidth-1:0]           product;
-    logic                              unique_on;
-    logic                              unique_fail;
-    // margin
-    logic [TotalWeightWidth-1:0]       total_weight;
-    logic [3:0][FloorPartialWidth-1:0] floor_partial;
-    logic [1:0][FloorSumWidth-1:0]     floor_partial_sum;
-    logic [FloorProductWidth-1:0]      floor_product;
-    logic                              margin_fail;
+    hsum_t                       margin;
+    logic                        c1_zero;
+    logic                        conf_valid;
+    hsum_t                       conf_rem;
+    logic [ConfSteps-1:0]        conf_quot;
+    // uniqueness and margin
+    product_t [Products-1:0]     products;
+    logic                        unique_on;
+    logic                        unique_fail;
+    logic [TotalWeightWidth-1:0] total_weight;
+    logic                        margin_fail;
   } stage_t;
 
   logic   [Stages:1] valid_q;
@@ -136,6 +143,8 @@ module tmk_sel_finish
 
   // Stage 2, denominator, numerator magnitude, first partial products
   always_comb begin
+    logic [Products-1:0][OperandWidth-1:0] operand;
+    logic [Products-1:0][MultiplierWidth-1:0] multiplier;
     stage_d[2] = stage_q[1];
     stage_d[2].den = stage_q[1].minus_excess + stage_q[1].plus_excess;
     stage_d[2].negative = stage_q[1].minus_excess < stage_q[1].plus_excess;
@@ -146,12 +155,17 @@ module tmk_sel_finish
     stage_d[2].c1_zero = stage_q[1].c1 == '0;
     stage_d[2].conf_valid = stage_q[1].c2_exists && (stage_q[1].c2 != '0);
     stage_d[2].unique_on = uniqueness_i != '0;
-    for (int k = 0; k < 4; k++) begin
-      stage_d[2].partial[k] = (uniqueness_i[2*k] ? RatioPartialWidth'(stage_q[1].c2) : '0) +
-          (uniqueness_i[2*k+1] ? RatioPartialWidth'({stage_q[1].c2, 1'b0}) : '0);
-      stage_d[2].floor_partial[k] =
-          (margin_floor_i[2*k] ? FloorPartialWidth'(stage_q[1].total_weight) : '0) +
-          (margin_floor_i[2*k+1] ? FloorPartialWidth'({stage_q[1].total_weight, 1'b0}) : '0);
+
+    operand[ProductRatio] = OperandWidth'(stage_q[1].c2);
+    operand[ProductFloor] = OperandWidth'(stage_q[1].total_weight);
+    multiplier[ProductRatio] = MultiplierWidth'(uniqueness_i);
+    multiplier[ProductFloor] = MultiplierWidth'(margin_floor_i);
+    for (int p = 0; p < Products; p++) begin
+      for (int k = 0; k < Digits; k++) begin
+        stage_d[2].products[p].partial[k] =
+            (multiplier[p][DigitWidth*k] ? PartialWidth'(operand[p]) : '0) +
+            (multiplier[p][DigitWidth*k+1] ? PartialWidth'({operand[p], 1'b0}) : '0);
+      end
     end
   end
 
@@ -165,11 +179,12 @@ module tmk_sel_finish
     end
     stage_d[3].conf_rem  = stage_q[2].c1_zero ? '0 : stage_q[2].margin;
     stage_d[3].conf_quot = '0;
-    for (int k = 0; k < 2; k++) begin
-      stage_d[3].partial_sum[k] = RatioSumWidth'(stage_q[2].partial[2*k]) +
-          RatioSumWidth'({stage_q[2].partial[2*k+1], 2'b00});
-      stage_d[3].floor_partial_sum[k] = FloorSumWidth'(stage_q[2].floor_partial[2*k]) +
-          FloorSumWidth'({stage_q[2].floor_partial[2*k+1], 2'b00});
+    for (int p = 0; p < Products; p++) begin
+      for (int k = 0; k < Digits / 2; k++) begin
+        stage_d[3].products[p].partial_sum[k] =
+            PartialSumWidth'(stage_q[2].products[p].partial[2*k]) +
+            PartialSumWidth'({stage_q[2].products[p].partial[2*k+1], DigitWidth'(0)});
+      end
     end
   end
 
@@ -198,23 +213,24 @@ module tmk_sel_finish
       end
 
       if (s == 4) begin
-        stage_d[s].product = ProductWidth'(stage_q[s-1].partial_sum[0]) +
-            ProductWidth'({stage_q[s-1].partial_sum[1], 4'b0000});
-        stage_d[s].floor_product = FloorProductWidth'(stage_q[s-1].floor_partial_sum[0]) +
-            FloorProductWidth'({stage_q[s-1].floor_partial_sum[1], 4'b0000});
+        for (int p = 0; p < Products; p++) begin
+          stage_d[s].products[p].result = ProductWidth'(stage_q[s-1].products[p].partial_sum[0]) +
+              ProductWidth'({stage_q[s-1].products[p].partial_sum[1], (2 * DigitWidth)'(0)});
+        end
       end
 
       // 256 C1 >= (256 - r) C2 is r C2 >= 256 (C2 - C1), off at r = 0
       if (s == 5) begin
         stage_d[s].unique_fail = stage_q[s-1].unique_on && stage_q[s-1].c2_exists &&
-            (stage_q[s-1].product >= {stage_q[s-1].margin, UniquenessWidth'(0)});
+            (stage_q[s-1].products[ProductRatio].result >=
+             {stage_q[s-1].margin, UniquenessWidth'(0)});
       end
 
       // 512 (C2 - C1) < f Wt, never at f = 0
       if (s == 5) begin
         stage_d[s].margin_fail = stage_q[s-1].c2_exists &&
             ({stage_q[s-1].margin, MarginScaleWidth'(0)} <
-             (HSumWidth + MarginScaleWidth)'(stage_q[s-1].floor_product));
+             (HSumWidth + MarginScaleWidth)'(stage_q[s-1].products[ProductFloor].result));
       end
     end
   end
@@ -308,7 +324,7 @@ module tmk_sel_finish
   else $error("tmk_sel_finish: total weight beyond its bound");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[4] |-> stage_q[4].floor_product <= FloorProductWidth'(FloorProductBound))
+      valid_q[4] |-> stage_q[4].products[ProductFloor].result <= ProductWidth'(FloorProductBound))
   else $error("tmk_sel_finish: floor product beyond its bound");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
