@@ -98,7 +98,7 @@ def read_area(top, directory):
                     instances[path[1]] = figures
         if top not in instances:
             fail(f"{directory}/area.rpt: no figures for {top}")
-        return instances, None
+        return instances, None, None
 
     with open(os.path.join(directory, "parts.txt"), encoding="utf-8") as handle:
         names = [line.strip() for line in handle if line.strip()]
@@ -127,7 +127,9 @@ def read_area(top, directory):
         name = instance_of(module, top)
         total = instances.get(name, (0, 0.0))
         instances[name] = (total[0] + cells * count[module], total[1] + size * count[module])
-    return instances, own
+    # Glue: the own cells of a part that holds other parts
+    glue = {instance_of(name, top): own[name] for name in names if set(children[name]) & set(own)}
+    return instances, own, glue
 
 
 def read_sections(path, first):
@@ -249,7 +251,7 @@ def main():
     if len(sys.argv) != 3:
         fail("usage: synth_report.py TOP SYNTH_DIR")
     top, directory = sys.argv[1:]
-    instances, own = read_area(top, directory)
+    instances, own, glue = read_area(top, directory)
     summary, crossing, paths = read_timing(os.path.join(directory, "timing.rpt"))
     pairs, chains = read_ports(os.path.join(directory, "ports.rpt"))
 
@@ -272,6 +274,8 @@ def main():
     if own is not None:
         print(f"{'distinct (each part once)':34} {sum(cells for cells, _ in own.values()):9d}"
               f" {sum(size for _, size in own.values()):11.1f}")
+        for name, (cells, size) in sorted(glue.items()):
+            print(f"{name + ' outside its parts':34} {cells:9d} {size:11.1f}")
 
     print("\nWorst paths (start unit -> end unit)")
     for name in sorted(paths):
