@@ -118,6 +118,15 @@ void AxiMemory::queue_frame(const tmk::Config& config) {
 
 void AxiMemory::end_frame() {
   if (current_) {
+    FrameTraffic& frame = *current_;
+    frame.ended = true;
+    frame.writes_open_at_end = writes_open_before_;
+    frame.w_beats_waiting_at_end = w_beats_waiting_before_;
+    frame.reads_open_at_end = reads_open_before_;
+    frame.aw_valid_at_end = aw_valid_before_;
+    frame.w_valid_at_end = w_valid_before_;
+    frame.ar_valid_at_end = ar_valid_before_;
+    frame.next_queued_at_end = !queued_.empty();
     finished_.push_back(std::move(current_));
   }
   current_.reset();
@@ -142,6 +151,21 @@ void AxiMemory::arm_error(const ErrorRule& rule) {
   writes_since_arm_ = 0;
 }
 
+bool AxiMemory::set_hold_pattern(const std::string& channel, uint32_t low, uint32_t high) {
+  HoldPattern* pattern = channel == "aw" ? &aw_pattern_ : channel == "w" ? &w_pattern_ : channel == "b" ? &b_pattern_ : nullptr;
+  if (!pattern || low == 0 || high == 0) {
+    return false;
+  }
+  pattern->low = low;
+  pattern->high = high;
+  pattern->phase = static_cast<uint32_t>(random_.range(0, static_cast<int64_t>(low + high) - 1));
+  return true;
+}
+
+bool AxiMemory::has_hold_pattern(const std::string& channel) const {
+  return channel == "aw" ? aw_pattern_.active() : channel == "w" ? w_pattern_.active() : b_pattern_.active();
+}
+
 bool AxiMemory::all_errors_fired() const {
   for (const ErrorRule& rule : errors_) {
     if (!rule.fired) {
@@ -155,7 +179,7 @@ uint32_t AxiMemory::match_error(bool write, uint32_t address, uint32_t bytes) {
   uint64_t index = write ? writes_since_arm_++ : reads_since_arm_++;
   uint32_t response = 0;
   for (ErrorRule& rule : errors_) {
-    if (rule.fired || rule.write != write) {
+    if (rule.fired || rule.write != write || rule.last_of_frame) {
       continue;
     }
     bool hit = rule.by_address ? (static_cast<uint64_t>(address) < rule.high && static_cast<uint64_t>(address) + bytes > rule.low)
@@ -208,6 +232,11 @@ bool AxiMemory::fail_outstanding_read(uint32_t response) {
 bool AxiMemory::quiet() const {
   return reads_.empty() && write_address_.empty() && write_data_.empty() && responses_.empty() && !drive_.r_valid &&
          !drive_.b_valid;
+}
+
+bool AxiMemory::port_idle() const {
+  bool valids = previous_valid_ && (previous_.ar.valid || previous_.aw.valid || previous_.w_valid);
+  return quiet() && !valids;
 }
 
 void AxiMemory::check_address_stable(const char* channel, const AddressBeat& p, const AddressBeat& s, uint64_t cycle) {
@@ -340,6 +369,7 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
     }
   }
   write_address_.push_back(burst);
+  cover_.most_writes = std::max<uint64_t>(cover_.most_writes, write_address_.size() + responses_.size());
 }
 
 void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
@@ -397,11 +427,13 @@ void AxiMemory::store_beat(const WriteBurst& burst, uint32_t index, const WriteB
     size_t at = static_cast<size_t>(row) * frame.layout.disparity.row_bytes + column;
     for (uint32_t i = 0; i < kBeatBytes; ++i) {
       twice |= ++frame.disparity_count[at + i] > 1;
+      frame.bytes_written += frame.disparity_count[at + i] == 1;
     }
   } else if (frame.layout.confidence.contains(address, kBeatBytes, row, column)) {
     size_t at = static_cast<size_t>(row) * frame.layout.confidence.row_bytes + column;
     for (uint32_t i = 0; i < kBeatBytes; ++i) {
       twice |= ++frame.confidence_count[at + i] > 1;
+      frame.bytes_written += frame.confidence_count[at + i] == 1;
     }
   }
   if (twice) {
@@ -424,7 +456,19 @@ void AxiMemory::retire_writes(uint64_t cycle) {
       failures_.fail(beat.cycle, format("W: WLAST missing on beat %u of the burst at 0x%08x", index, burst.address));
     }
     if (final_beat) {
-      responses_.push_back({std::max(cycle, beat.cycle) + latency(), burst.response});
+      // The burst that completes both planes carries the frame's last B response
+      if (current_ && burst.response == 0 &&
+          current_->bytes_written == current_->disparity_count.size() + current_->confidence_count.size()) {
+        for (ErrorRule& rule : errors_) {
+          if (rule.last_of_frame && rule.write && !rule.fired) {
+            rule.fired = true;
+            burst.response = rule.response;
+            ++cover_.error_responses;
+            break;
+          }
+        }
+      }
+      responses_.push_back({std::max(cycle, beat.cycle) + latency() + timing_.b_latency, burst.response});
       write_address_.pop_front();
       write_beats_done_ = 0;
     }
@@ -481,12 +525,22 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
     return;
   }
 
+  // What was open before this edge, in case irq_o is first seen in this sample
+  writes_open_before_ = write_address_.size() + responses_.size();
+  w_beats_waiting_before_ = write_data_.size();
+  reads_open_before_ = reads_.size();
+  aw_valid_before_ = s.reset_n && s.aw.valid;
+  w_valid_before_ = s.reset_n && s.w_valid;
+  ar_valid_before_ = s.reset_n && s.ar.valid;
+
   // Handshakes of this edge
   bool active = false;
   cover_.ar_stalls += s.reset_n && s.ar.valid && !s.ar.ready;
   cover_.aw_stalls += s.reset_n && s.aw.valid && !s.aw.ready;
   cover_.w_stalls += s.reset_n && s.w_valid && !s.w_ready;
   cover_.held_ar_cycles += s.reset_n && s.ar.valid && !s.ar.ready && hold_ar_;
+  cover_.held_aw_cycles += s.reset_n && s.aw.valid && !s.aw.ready && (hold_aw_ || aw_pattern_.held(cycle));
+  cover_.held_w_cycles += s.reset_n && s.w_valid && !s.w_ready && (hold_w_ || w_pattern_.held(cycle));
   if (s.reset_n && s.ar.valid && s.ar.ready) {
     active = true;
     check_address(s, false, cycle);
@@ -563,11 +617,11 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   // Drive of the next cycle
   bool stalls = timing_.mode != MemoryTiming::Mode::kIdeal;
   drive_.ar_ready = !(stalls && chance(timing_.ready_drop)) && !hold_ar_;
-  drive_.aw_ready = !(stalls && chance(timing_.ready_drop));
+  drive_.aw_ready = !(stalls && chance(timing_.ready_drop)) && !hold_aw_ && !aw_pattern_.held(cycle + 1);
   if (timing_.aw_after_w && !write_data_ahead(s)) {
     drive_.aw_ready = false;
   }
-  drive_.w_ready = !(stalls && chance(timing_.ready_drop));
+  drive_.w_ready = !(stalls && chance(timing_.ready_drop)) && !hold_w_ && !w_pattern_.held(cycle + 1);
 
   bool gaps = timing_.mode == MemoryTiming::Mode::kRandom;
   if (hold_r_ && !drive_.r_valid) {
@@ -594,8 +648,10 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       }
     }
   }
-  if (!drive_.b_valid && !hold_b_ && !responses_.empty() && responses_.front().ready_cycle <= cycle + 1 &&
-      !(gaps && chance(timing_.valid_gap))) {
+  bool b_held = hold_b_ || b_pattern_.held(cycle + 1);
+  bool b_due = !drive_.b_valid && !responses_.empty() && responses_.front().ready_cycle <= cycle + 1;
+  cover_.held_b_cycles += b_due && b_held;
+  if (b_due && !b_held && !(gaps && chance(timing_.valid_gap))) {
     drive_.b_valid = true;
     drive_.b_id = 0;
     drive_.b_resp = responses_.front().response;

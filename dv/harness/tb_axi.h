@@ -71,6 +71,17 @@ struct FrameTraffic {
   uint32_t left_luma_rows = 0;
   // Handshake cycles of W beats that carry watched addresses
   std::map<uint32_t, uint64_t> watched;
+  // Output bytes written at least once, to find the burst that completes the frame
+  uint64_t bytes_written = 0;
+  // The port before the edge on which irq_o was first seen high
+  bool ended = false;
+  uint64_t writes_open_at_end = 0;
+  uint64_t w_beats_waiting_at_end = 0;
+  uint64_t reads_open_at_end = 0;
+  bool aw_valid_at_end = false;
+  bool w_valid_at_end = false;
+  bool ar_valid_at_end = false;
+  bool next_queued_at_end = false;
 };
 
 struct ErrorRule {
@@ -80,6 +91,8 @@ struct ErrorRule {
   uint32_t low = 0;   // address range [low, high) that a burst touches
   uint32_t high = 0;
   uint64_t burst_index = 0;  // or the n-th burst after arming, from 0
+  // Or the B response of the burst whose last beat completes both output planes
+  bool last_of_frame = false;
   bool fired = false;
 };
 
@@ -92,6 +105,18 @@ struct MemoryTiming {
   double valid_gap = 0.2;
   // AWREADY only once WVALID of the burst has been seen
   bool aw_after_w = false;
+  // Cycles added to the latency of every B response
+  uint32_t b_latency = 0;
+};
+
+// A channel held for low cycles, then free for high cycles, repeating from a
+// phase drawn from the seed
+struct HoldPattern {
+  uint32_t low = 0;
+  uint32_t high = 0;
+  uint32_t phase = 0;
+  bool active() const { return low > 0; }
+  bool held(uint64_t cycle) const { return active() && (cycle + phase) % (low + high) < low; }
 };
 
 // One address channel (AW or AR) in one cycle
@@ -138,6 +163,12 @@ struct AxiCover {
   uint64_t held_ar_cycles = 0;
   // Cycles with a read burst ready to return while the test withheld R
   uint64_t held_r_cycles = 0;
+  // Write bursts accepted on AW and not yet answered on B, the most at once
+  uint64_t most_writes = 0;
+  // Cycles in which a hold or a hold pattern met AWVALID, WVALID or a B response that was due
+  uint64_t held_aw_cycles = 0;
+  uint64_t held_w_cycles = 0;
+  uint64_t held_b_cycles = 0;
 };
 
 class AxiMemory {
@@ -176,6 +207,25 @@ class AxiMemory {
   }
   void hold_r(bool held) { hold_r_ = held; }
   void hold_b(bool held) { hold_b_ = held; }
+  void hold_aw(bool held) {
+    hold_aw_ = held;
+    drive_.aw_ready = drive_.aw_ready && !held;
+  }
+  void hold_w(bool held) {
+    hold_w_ = held;
+    drive_.w_ready = drive_.w_ready && !held;
+  }
+  // Channel: "aw", "w" or "b"; returns false for another name
+  bool set_hold_pattern(const std::string& channel, uint32_t low, uint32_t high);
+  bool has_hold_pattern(const std::string& channel) const;
+  // Write bursts accepted on AW whose W beats are not all stored yet
+  size_t writes_waiting_for_data() const { return write_address_.size(); }
+  // W beats already stored of the oldest such burst
+  uint32_t head_beats_stored() const { return write_beats_done_; }
+  // Whether AWVALID was up without AWREADY in the last sampled cycle
+  bool aw_waiting() const { return previous_valid_ && previous_.aw.valid && !previous_.aw.ready; }
+  // Nothing outstanding at the memory and no valid up on the block's side
+  bool port_idle() const;
   // Write bursts accepted and not yet answered on B
   size_t writes_outstanding() const { return write_address_.size() + responses_.size(); }
   // Whether ARVALID was up without ARREADY in the last sampled cycle
@@ -244,6 +294,18 @@ class AxiMemory {
   bool hold_ar_ = false;
   bool hold_r_ = false;
   bool hold_b_ = false;
+  bool hold_aw_ = false;
+  bool hold_w_ = false;
+  HoldPattern aw_pattern_;
+  HoldPattern w_pattern_;
+  HoldPattern b_pattern_;
+  // The port before this edge's handshakes, kept for end_frame
+  uint64_t writes_open_before_ = 0;
+  uint64_t w_beats_waiting_before_ = 0;
+  uint64_t reads_open_before_ = 0;
+  bool aw_valid_before_ = false;
+  bool w_valid_before_ = false;
+  bool ar_valid_before_ = false;
 
   std::unique_ptr<FrameTraffic> current_;
   std::deque<std::unique_ptr<FrameTraffic>> queued_;

@@ -161,7 +161,16 @@ void Env::reset(uint32_t cycles, bool with_port) {
   release_reset();
 }
 
-uint32_t Env::read(uint32_t offset, bool* slverr) { return access(false, offset, 0, 0, slverr); }
+// STATUS.IDLE promises that nothing is in flight, so every read that shows it
+// is checked against the port
+uint32_t Env::read(uint32_t offset, bool* slverr) {
+  uint32_t value = access(false, offset, 0, 0, slverr);
+  if (offset == tmk::reg::kStatus && (value & kStatusIdle) && reset_n_ && !axi.port_idle()) {
+    failures.fail(cycle_, format("STATUS 0x%02x shows IDLE while a transfer is in flight at the port\n%s", value,
+                                 axi.dump().c_str()));
+  }
+  return value;
+}
 
 void Env::write(uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr) {
   access(true, offset, value, strobes, slverr);

@@ -29,14 +29,17 @@ void usage() {
       "  --width W --height H --ndisp D --scene KIND --left-mesh KIND --right-mesh KIND --shift ROWS\n"
       "  (mesh kinds of the model, and rowup: identity moved up by one source row)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
+      "  --b-latency CYCLES (added to every B response) --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
+      "  LOW + HIGH)\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
       "  --ndisp given is kept)\n"
-      "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
+      "  --error rd|wr:slverr|decerr|exokay[:row=R|:burst=N|:last] --pending --reset-order port|abort\n"
+      "  --reset-when w-owed|w-mid-burst|b-owed|aw-waiting\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
       "  --expect-gray --expect-unique ties|ratio|margin[,...]\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
-      "  /ar /r /b /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
+      "  /ar /r /b /aw /w /err /pend; N may be a range A..B or A..B:STEP, R below 0 counts from the last row)\n");
 }
 
 std::vector<std::string> split_commas(const std::string& text) {
@@ -115,6 +118,12 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.refine_check = true;
     } else if (a == "--aw-after-w") {
       o.aw_after_w = true;
+    } else if (a == "--b-latency") {
+      o.b_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--hold-pattern") {
+      o.hold_patterns.push_back(value());
+    } else if (a == "--reset-when") {
+      o.reset_when = value();
     } else if (a == "--expect-invalid-row") {
       std::string row = value();
       char* end = nullptr;

@@ -148,6 +148,8 @@ struct AbortRound {
   bool hold_ar = false;
   bool hold_r = false;
   bool hold_b = false;
+  bool hold_aw = false;
+  bool hold_w = false;
   bool read_error = false;
   bool start_pending = false;
   std::string text;
@@ -199,6 +201,10 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
         round.hold_r = true;
       } else if (flag == "b") {
         round.hold_b = true;
+      } else if (flag == "aw") {
+        round.hold_aw = true;
+      } else if (flag == "w") {
+        round.hold_w = true;
       } else if (flag == "err") {
         round.read_error = true;
       } else if (flag == "pend") {
@@ -334,6 +340,8 @@ class Test {
   int aborts_on_held_ar_ = 0;
   int aborts_on_open_reads_ = 0;
   int aborts_on_open_writes_ = 0;
+  int aborts_on_waiting_aw_ = 0;
+  int aborts_on_owed_w_ = 0;
   size_t most_reads_at_abort_ = 0;
   tmk::AccuracyTable accuracy_{{"block", "fixed-point model", "double model"}};
 };
@@ -624,6 +632,24 @@ bool Test::wait_end(const tmk::Config& config, Record& record, FrameTraffic*& tr
   expect(record.seq == seq_, format("record %d holds sequence %u, expected %u", index, record.seq, seq_));
   expect(((interrupts & kIntError) != 0) == (record.cause != 0),
          format("INT_STATUS 0x%x does not agree with cause 0x%x", interrupts, record.cause));
+  // A frame ends only after its last B response, and an aborted one only once
+  // nothing is outstanding. The reads are not judged when the next frame was
+  // already queued, because it may launch and read before irq_o rises.
+  if (traffic && traffic->ended) {
+    expect(traffic->writes_open_at_end == 0 && traffic->w_beats_waiting_at_end == 0 && !traffic->aw_valid_at_end &&
+               !traffic->w_valid_at_end,
+           format("frame %u ended (irq_o rose) with %llu write bursts not answered on B, %llu W beats waiting for an "
+                  "AW, AWVALID %d and WVALID %d",
+                  seq_, static_cast<unsigned long long>(traffic->writes_open_at_end),
+                  static_cast<unsigned long long>(traffic->w_beats_waiting_at_end), traffic->aw_valid_at_end,
+                  traffic->w_valid_at_end));
+    if (record.cause != 0 && !traffic->next_queued_at_end) {
+      expect(traffic->reads_open_at_end == 0 && !traffic->ar_valid_at_end,
+             format("frame %u ended with cause 0x%x while %llu read bursts were outstanding (ARVALID %d)", seq_,
+                    record.cause, static_cast<unsigned long long>(traffic->reads_open_at_end),
+                    traffic->ar_valid_at_end));
+    }
+  }
   if (acknowledge) {
     env_.write(tmk::reg::kRecAck, 1u << index);
   }
@@ -1199,9 +1225,16 @@ void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
     }
     ErrorRule rule;
     rule.write = parts[0] == "wr";
-    rule.response = parts[1] == "decerr" ? 3 : 2;
+    rule.response = parts[1] == "decerr" ? 3 : parts[1] == "exokay" ? 1 : 2;
     uint32_t row = c.height / 2;
-    if (parts.size() > 2 && parts[2].rfind("burst=", 0) == 0) {
+    if (parts.size() > 2 && parts[2] == "last") {
+      if (!rule.write) {
+        env_.failures.fail(0, "bad error rule " + text + ", last is for writes only");
+        continue;
+      }
+      rule.by_address = false;
+      rule.last_of_frame = true;
+    } else if (parts.size() > 2 && parts[2].rfind("burst=", 0) == 0) {
       rule.by_address = false;
       rule.burst_index = std::strtoull(parts[2].c_str() + 6, nullptr, 0);
     } else if (parts.size() > 2 && parts[2].rfind("row=", 0) == 0) {
@@ -1329,8 +1362,57 @@ void Test::scenario_reset() {
     return;
   }
   env_.run(static_cast<uint64_t>(random_.range(0, 40)));
+
+  // Hold one write channel until the reset or the ABORT meets what it names.
+  // For a reset in mid-burst, W is held only once part of a burst is stored.
+  bool mid_burst = o_.reset_when == "w-mid-burst";
+  bool hold_w = o_.reset_when == "w-owed" || mid_burst;
+  bool hold_b = o_.reset_when == "b-owed";
+  bool hold_aw = o_.reset_when == "aw-waiting";
+  if (!o_.reset_when.empty() && !hold_w && !hold_b && !hold_aw) {
+    env_.failures.fail(0, "unknown --reset-when " + o_.reset_when);
+    return;
+  }
+  if (mid_burst && !env_.wait([&] { return env_.axi.writes_waiting_for_data() > 0 && env_.axi.head_beats_stored() > 0; },
+                              frame_limit(c), "a write burst with part of its W beats stored")) {
+    return;
+  }
+  auto met = [&] {
+    if (hold_w) {
+      return env_.axi.writes_waiting_for_data() > 0;
+    }
+    if (hold_b) {
+      return env_.axi.writes_outstanding() > env_.axi.writes_waiting_for_data();
+    }
+    return !hold_aw || env_.axi.aw_waiting();
+  };
+  env_.axi.hold_w(hold_w);
+  env_.axi.hold_b(hold_b);
+  env_.axi.hold_aw(hold_aw);
+  if (!o_.reset_when.empty()) {
+    if (!env_.wait(met, kHoldWaitLimit, "--reset-when " + o_.reset_when)) {
+      return;
+    }
+    env_.run(static_cast<uint64_t>(random_.range(4, 40)));
+    expect(met(), "--reset-when " + o_.reset_when + ": the condition no longer holds at the reset");
+    std::printf("reset when %s: %zu accepted bursts owed W beats (%u beats of the oldest stored), %zu write bursts not "
+                "answered, AWVALID waiting %d\n",
+                o_.reset_when.c_str(), env_.axi.writes_waiting_for_data(), env_.axi.head_beats_stored(),
+                env_.axi.writes_outstanding(), env_.axi.aw_waiting());
+    expect(!mid_burst || env_.axi.head_beats_stored() > 0,
+           "--reset-when w-mid-burst: no burst is part way through its W beats at the reset");
+  }
+  auto release = [&] {
+    env_.axi.hold_w(false);
+    env_.axi.hold_b(false);
+    env_.axi.hold_aw(false);
+  };
   if (o_.reset_order == "abort") {
     env_.write(tmk::reg::kCtrl, kCtrlAbort);
+    if (!o_.reset_when.empty()) {
+      env_.run(static_cast<uint64_t>(random_.range(0, 120)));
+      release();
+    }
     if (!env_.wait_status(kStatusIdle, true, frame_limit(c), "STATUS.IDLE after ABORT")) {
       return;
     }
@@ -1346,6 +1428,7 @@ void Test::scenario_reset() {
     std::printf("port and block reset at cycle %llu\n%s", static_cast<unsigned long long>(env_.cycle()),
                 env_.axi.dump().c_str());
     env_.assert_reset(true);
+    release();
     env_.axi.forget_frames();
     env_.run(6);
     env_.release_reset();
@@ -1795,12 +1878,20 @@ void Test::scenario_held_abort() {
               aborted, clean, aborts_on_held_ar_, aborts_on_open_reads_, most_reads_at_abort_, aborts_on_open_writes_);
   bool any_ar = false;
   bool any_r = false;
+  bool any_aw = false;
+  bool any_w = false;
   for (const AbortRound& round : rounds) {
     any_ar |= round.hold_ar;
     any_r |= round.hold_r;
+    any_aw |= round.hold_aw;
+    any_w |= round.hold_w;
   }
+  std::printf("held aborts on the write side: AWVALID waited at %d ABORTs and W beats were owed at %d\n",
+              aborts_on_waiting_aw_, aborts_on_owed_w_);
   expect(!any_ar || aborts_on_held_ar_ > 0, "cover: no ABORT met a read request held on AR");
   expect(!any_r || aborts_on_open_reads_ > 0, "cover: no ABORT met read data withheld");
+  expect(!any_aw || aborts_on_waiting_aw_ > 0, "cover: no ABORT met AWVALID waiting");
+  expect(!any_w || aborts_on_owed_w_ > 0, "cover: no ABORT met W beats owed to an accepted AW");
   env_.run(200);
   uint32_t status = env_.read(tmk::reg::kStatus);
   expect(status == kStatusIdle, format("STATUS 0x%02x after the last frame, expected IDLE only", status));
@@ -1817,6 +1908,8 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     env_.axi.hold_ar(on && round.hold_ar);
     env_.axi.hold_r(on && round.hold_r);
     env_.axi.hold_b(on && round.hold_b);
+    env_.axi.hold_aw(on && round.hold_aw);
+    env_.axi.hold_w(on && round.hold_w);
   };
 
   // Run to the point, then hold
@@ -1857,12 +1950,16 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     // Hold until something waits on each held channel, then a little longer
     // so that the client skids fill behind a waiting AR. Withheld R data can
     // stop the block before it raises another AR, so with both held either
-    // will do.
+    // will do. The same goes for a held AW and held W beats, because the
+    // block may send W beats ahead of their AW.
     hold(true);
     auto waiting = [&] {
       bool reads = env_.axi.ar_waiting() || env_.axi.reads_outstanding() > 0;
+      bool aw = env_.axi.aw_waiting();
+      bool w = env_.axi.writes_waiting_for_data() > 0;
       return (!round.hold_ar || round.hold_r || env_.axi.ar_waiting()) && (!round.hold_r || reads) &&
-             (!round.hold_b || env_.axi.writes_outstanding() > 0);
+             (!round.hold_b || env_.axi.writes_outstanding() > 0) && (!round.hold_aw || aw || (round.hold_w && w)) &&
+             (!round.hold_w || w || (round.hold_aw && aw));
     };
     if (!env_.wait(waiting, kHoldWaitLimit, round.text + ": a request waiting on each held channel")) {
       return false;
@@ -1875,6 +1972,8 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   bool ar_waiting = env_.axi.ar_waiting();
   size_t reads_open = env_.axi.reads_outstanding();
   size_t writes_open = env_.axi.writes_outstanding();
+  bool aw_waiting = env_.axi.aw_waiting();
+  size_t w_owed = env_.axi.writes_waiting_for_data();
   uint64_t abort_cycle = env_.cycle();
   env_.write(tmk::reg::kCtrl, kCtrlAbort);
   uint32_t expected_cause = tmk::cause::kAbort;
@@ -1884,14 +1983,17 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   }
   uint32_t status = env_.read(tmk::reg::kStatus);
   std::printf("round %s: %s, ABORT at cycle %llu, %llu cycles after START, held %llu cycles before and %llu after; "
-              "at the ABORT ARVALID waiting %d, %zu reads and %zu writes outstanding, STATUS 0x%02x\n",
+              "at the ABORT ARVALID waiting %d, %zu reads and %zu writes outstanding, AWVALID waiting %d, %zu accepted "
+              "bursts owed W beats, STATUS 0x%02x\n",
               round.text.c_str(), describe(plan).c_str(), static_cast<unsigned long long>(abort_cycle),
               static_cast<unsigned long long>(abort_cycle - plan.start_cycle), static_cast<unsigned long long>(before),
-              static_cast<unsigned long long>(after), ar_waiting, reads_open, writes_open, status);
+              static_cast<unsigned long long>(after), ar_waiting, reads_open, writes_open, aw_waiting, w_owed, status);
   expect(!ended, format("%s: the frame ended before its ABORT, move the point earlier", round.text.c_str()));
   aborts_on_held_ar_ += ar_waiting;
   aborts_on_open_reads_ += reads_open > 0;
   aborts_on_open_writes_ += writes_open > 0;
+  aborts_on_waiting_aw_ += aw_waiting;
+  aborts_on_owed_w_ += w_owed > 0;
   most_reads_at_abort_ = std::max(most_reads_at_abort_, reads_open);
   // A point inside the frame must meet what it holds, or the round tests nothing
   // it names. Right after START the first request may not have been raised.
@@ -1901,8 +2003,13 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     expect(!round.hold_r || ar_waiting || reads_open > 0,
            format("%s: no read outstanding at the ABORT", round.text.c_str()));
     expect(!round.hold_b || writes_open > 0, format("%s: no write outstanding at the ABORT", round.text.c_str()));
+    expect(!round.hold_aw || round.hold_w || aw_waiting, format("%s: AWVALID was not waiting at the ABORT", round.text.c_str()));
+    expect(!round.hold_w || round.hold_aw || w_owed > 0,
+           format("%s: no accepted burst owed W beats at the ABORT", round.text.c_str()));
+    expect(!(round.hold_aw && round.hold_w) || aw_waiting || w_owed > 0,
+           format("%s: neither AWVALID waiting nor W beats owed at the ABORT", round.text.c_str()));
   }
-  if (ar_waiting || reads_open > 0 || writes_open > 0) {
+  if (ar_waiting || reads_open > 0 || writes_open > 0 || aw_waiting) {
     expect((status & (kStatusBusy | kStatusAborting)) == (kStatusBusy | kStatusAborting),
            format("%s: STATUS 0x%02x after ABORT with transfers held, expected BUSY and ABORTING", round.text.c_str(),
                   status));
@@ -1972,6 +2079,20 @@ void Test::report_cover() {
               static_cast<unsigned long long>(c.most_reads), static_cast<unsigned long long>(c.page_splits),
               static_cast<unsigned long long>(c.error_responses), static_cast<unsigned long long>(c.held_ar_cycles),
               static_cast<unsigned long long>(c.held_r_cycles));
+  std::printf("write cover: %llu write bursts not answered on B at most; cycles held by the test or a hold pattern "
+              "with AWVALID up %llu, with WVALID up %llu, with a B response due %llu\n",
+              static_cast<unsigned long long>(c.most_writes), static_cast<unsigned long long>(c.held_aw_cycles),
+              static_cast<unsigned long long>(c.held_w_cycles), static_cast<unsigned long long>(c.held_b_cycles));
+  const std::pair<const char*, uint64_t> patterns[] = {{"aw", c.held_aw_cycles}, {"w", c.held_w_cycles}, {"b", c.held_b_cycles}};
+  for (const auto& pattern : patterns) {
+    if (env_.axi.has_hold_pattern(pattern.first)) {
+      expect(pattern.second > 0, format("cover: the %s hold pattern never met a transfer waiting on it", pattern.first));
+    }
+  }
+  if (o_.b_latency > 0) {
+    expect(c.most_writes >= 2, format("cover: B responses delayed by %u cycles, but never two write bursts open at once",
+                                      o_.b_latency));
+  }
   // Random memory timing must have exercised reordering and stalls once the
   // block kept several reads in flight
   if (o_.memory == "random" && env_.axi.total_reads() >= 64) {
@@ -2022,7 +2143,19 @@ uint64_t Test::run() {
     env_.failures.fail(0, "unknown memory mode " + o_.memory);
   }
   timing.aw_after_w = o_.aw_after_w;
+  timing.b_latency = o_.b_latency;
   env_.axi.set_timing(timing);
+  for (const std::string& text : o_.hold_patterns) {
+    size_t colon = text.find(':');
+    size_t slash = text.find('/');
+    bool parsed = colon != std::string::npos && slash != std::string::npos && slash > colon;
+    if (!parsed ||
+        !env_.axi.set_hold_pattern(text.substr(0, colon),
+                                   static_cast<uint32_t>(std::strtoul(text.substr(colon + 1, slash - colon - 1).c_str(), nullptr, 0)),
+                                   static_cast<uint32_t>(std::strtoul(text.substr(slash + 1).c_str(), nullptr, 0)))) {
+      env_.failures.fail(0, "bad hold pattern " + text + ", expected aw, w or b:LOW/HIGH with both above 0");
+    }
+  }
 
   std::printf("test %s: scenario %s, %dx%d, ndisp %d, scene %s, mesh %s/%s, memory %s%s, seed %llu\n", o_.name.c_str(),
               o_.scenario.c_str(), o_.width, o_.height, o_.ndisp, o_.scene.c_str(), o_.left_mesh.c_str(),

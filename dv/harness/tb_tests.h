@@ -36,6 +36,12 @@ struct Options {
   bool accuracy = false;
   bool refine_check = false;
   bool aw_after_w = false;
+  // Cycles added to every B response's latency
+  uint32_t b_latency = 0;
+  // Channel holds, each CHANNEL:LOW/HIGH (aw, w or b held LOW cycles in every LOW + HIGH)
+  std::vector<std::string> hold_patterns;
+  // What the reset scenario waits for before the reset: w-owed, b-owed or aw-waiting
+  std::string reset_when;
   int expect_invalid_row = -1;
   // The specification's outcome of a uniform gray frame, read from memory
   bool expect_gray = false;
