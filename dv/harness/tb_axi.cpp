@@ -373,6 +373,7 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
 }
 
 void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
+  last_w_cycle_ = cycle;
   if (s.w_strb != 0xFFFF) {
     failures_.fail(cycle, format("W: strobes 0x%04x, expected all set", s.w_strb));
   }
@@ -464,6 +465,8 @@ void AxiMemory::retire_writes(uint64_t cycle) {
             rule.fired = true;
             burst.response = rule.response;
             ++cover_.error_responses;
+            failures_.note(format("response %u given to the frame's last write burst, at 0x%08x", rule.response,
+                                  burst.address));
             break;
           }
         }

@@ -222,6 +222,7 @@ class AxiMemory {
   size_t writes_waiting_for_data() const { return write_address_.size(); }
   // W beats already stored of the oldest such burst
   uint32_t head_beats_stored() const { return write_beats_done_; }
+  uint64_t last_w_cycle() const { return last_w_cycle_; }
   // Whether AWVALID was up without AWREADY in the last sampled cycle
   bool aw_waiting() const { return previous_valid_ && previous_.aw.valid && !previous_.aw.ready; }
   // Nothing outstanding at the memory and no valid up on the block's side
@@ -334,6 +335,7 @@ class AxiMemory {
   uint64_t total_reads_ = 0;
   uint64_t total_writes_ = 0;
   uint64_t last_activity_ = 0;
+  uint64_t last_w_cycle_ = 0;
 };
 
 }  // namespace tb

@@ -33,8 +33,8 @@ void usage() {
       "  LOW + HIGH)\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
       "  --ndisp given is kept)\n"
-      "  --error rd|wr:slverr|decerr|exokay[:row=R|:burst=N|:last] --pending --reset-order port|abort\n"
-      "  --reset-when w-owed|w-mid-burst|b-owed|aw-waiting\n"
+      "  --error rd|wr:slverr|decerr|exokay[:row=R|:burst=N|:last|:conf] --pending --reset-order port|abort\n"
+      "  --reset-when w-owed|w-mid-burst|b-owed|aw-waiting --starve-at ROW:CYCLES (R withheld from output row ROW)\n"
       "  --set REGISTER=VALUE (also CENSUS=random, WEIGHTS=random) --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
       "  --expect-gray --expect-unique ties|ratio|margin[,...]\n"
@@ -124,6 +124,15 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.hold_patterns.push_back(value());
     } else if (a == "--reset-when") {
       o.reset_when = value();
+    } else if (a == "--starve-at") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) {
+        std::printf("--starve-at needs ROW:CYCLES\n");
+        return false;
+      }
+      o.starve_row = std::atoi(text.substr(0, colon).c_str());
+      o.starve_cycles = std::strtoull(text.substr(colon + 1).c_str(), nullptr, 0);
     } else if (a == "--expect-invalid-row") {
       std::string row = value();
       char* end = nullptr;

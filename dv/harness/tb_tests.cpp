@@ -303,6 +303,7 @@ class Test {
   void measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity);
   void check_accuracy();
   bool run_until_traffic(uint64_t bursts, uint64_t limit);
+  bool starve(const Plan& plan);
   // Starts the frame and waits until it has issued its first reads
   bool start_running(Plan& plan);
   void arm_errors(const Plan& plan, uint32_t& expected_cause);
@@ -604,6 +605,49 @@ bool Test::run_until_traffic(uint64_t bursts, uint64_t limit) {
         return frame && frame->read_bursts >= bursts;
       },
       limit, format("%llu read bursts of the running frame", static_cast<unsigned long long>(bursts)));
+}
+
+// R is withheld from an output row on, so the engine runs dry. The block
+// raises AWVALID only once every beat of the burst is buffered, so once no W
+// beat has moved for a long stretch, no accepted or waiting AW may be owed W
+// beats.
+bool Test::starve(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  constexpr uint64_t kStarvedCycles = 1000;
+  if (o_.starve_row >= static_cast<int>(c.height) || o_.starve_cycles < 2 * kStarvedCycles) {
+    env_.failures.fail(env_.cycle(), format("--starve-at %d:%llu needs a row inside the frame and at least %llu cycles",
+                                            o_.starve_row, static_cast<unsigned long long>(o_.starve_cycles),
+                                            static_cast<unsigned long long>(2 * kStarvedCycles)));
+    return false;
+  }
+  uint64_t beats = static_cast<uint64_t>(o_.starve_row) * 3 * c.width / 16;
+  bool reached = env_.wait(
+      [&] {
+        FrameTraffic* frame = env_.axi.current();
+        return frame && frame->write_beats >= beats;
+      },
+      frame_limit(c), format("write beats of output row %d", o_.starve_row));
+  if (!reached) {
+    return false;
+  }
+  env_.axi.hold_r(true);
+  env_.run(o_.starve_cycles);
+  uint64_t quiet = env_.cycle() - env_.axi.last_w_cycle();
+  size_t owed = env_.axi.writes_waiting_for_data();
+  bool aw_waiting = env_.axi.aw_waiting();
+  std::printf("starved from output row %d for %llu cycles: last W beat %llu cycles before the end, %zu accepted bursts "
+              "owed W beats, AWVALID waiting %d\n",
+              o_.starve_row, static_cast<unsigned long long>(o_.starve_cycles), static_cast<unsigned long long>(quiet),
+              owed, aw_waiting);
+  expect(quiet >= kStarvedCycles, format("cover: W beats still moved %llu cycles before the end of the withheld R, so "
+                                         "the engine did not run dry",
+                                         static_cast<unsigned long long>(quiet)));
+  expect(owed == 0 && !aw_waiting,
+         format("no W beat for %llu cycles while %zu accepted bursts are owed W beats and AWVALID waiting is %d, so an AW "
+                "was raised before its burst was buffered",
+                static_cast<unsigned long long>(quiet), owed, aw_waiting));
+  env_.axi.hold_r(false);
+  return true;
 }
 
 bool Test::start_running(Plan& plan) {
@@ -1227,23 +1271,34 @@ void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
     rule.write = parts[0] == "wr";
     rule.response = parts[1] == "decerr" ? 3 : parts[1] == "exokay" ? 1 : 2;
     uint32_t row = c.height / 2;
-    if (parts.size() > 2 && parts[2] == "last") {
-      if (!rule.write) {
-        env_.failures.fail(0, "bad error rule " + text + ", last is for writes only");
-        continue;
+    bool confidence = false;
+    bool bad = false;
+    for (size_t k = 2; k < parts.size(); ++k) {
+      if (parts[k] == "last") {
+        rule.by_address = false;
+        rule.last_of_frame = true;
+      } else if (parts[k] == "conf") {
+        confidence = true;
+      } else if (parts[k].rfind("burst=", 0) == 0) {
+        rule.by_address = false;
+        rule.burst_index = std::strtoull(parts[k].c_str() + 6, nullptr, 0);
+      } else if (parts[k].rfind("row=", 0) == 0) {
+        row = static_cast<uint32_t>(std::strtoul(parts[k].c_str() + 4, nullptr, 0));
+      } else {
+        bad = true;
       }
-      rule.by_address = false;
-      rule.last_of_frame = true;
-    } else if (parts.size() > 2 && parts[2].rfind("burst=", 0) == 0) {
-      rule.by_address = false;
-      rule.burst_index = std::strtoull(parts[2].c_str() + 6, nullptr, 0);
-    } else if (parts.size() > 2 && parts[2].rfind("row=", 0) == 0) {
-      row = static_cast<uint32_t>(std::strtoul(parts[2].c_str() + 4, nullptr, 0));
+    }
+    if (bad || ((rule.last_of_frame || confidence) && !rule.write)) {
+      env_.failures.fail(0, "bad error rule " + text + ", last and conf are for writes only");
+      continue;
     }
     if (rule.by_address) {
-      uint32_t base = rule.write ? c.out_disp_base + row * c.out_disp_stride : c.src_ly_base + row * c.src_ly_stride;
+      // Writes go to a row of the disparity plane, or of the confidence plane with conf
+      uint32_t base = !rule.write ? c.src_ly_base + row * c.src_ly_stride
+                      : confidence ? c.out_conf_base + row * c.out_conf_stride
+                                   : c.out_disp_base + row * c.out_disp_stride;
       rule.low = base;
-      rule.high = base + (rule.write ? 2 * c.width : c.width);
+      rule.high = base + (rule.write && !confidence ? 2 * c.width : c.width);
     }
     expected_cause |= cause_of(parts[0], parts[1]);
     env_.axi.arm_error(rule);
@@ -1277,6 +1332,9 @@ void Test::scenario_frame() {
       start(plans[i + 1]);
       uint32_t status = env_.read(tmk::reg::kStatus);
       expect(status & kStatusPending, format("START while a frame runs: STATUS 0x%02x without PENDING", status));
+    }
+    if (i == 0 && o_.starve_row >= 0 && !starve(plans[0])) {
+      return;
     }
     Record record;
     FrameTraffic* traffic = nullptr;
@@ -1326,6 +1384,10 @@ void Test::scenario_errors() {
   std::printf("error frame %u: cause 0x%x, %u AR and %u AW before the end\n", record.seq, record.cause,
               record.read_bursts, record.write_bursts);
   if (!o_.pending) {
+    // With nothing pending the block is idle once the failed frame has ended
+    uint32_t status = env_.read(tmk::reg::kStatus);
+    expect(status == kStatusIdle, format("STATUS 0x%02x after the failed frame ended, expected IDLE only", status));
+    expect(env_.axi.quiet(), "memory model not quiet after the failed frame ended");
     program(second.config);
     start(second);
   }

@@ -42,6 +42,9 @@ struct Options {
   std::vector<std::string> hold_patterns;
   // What the reset scenario waits for before the reset: w-owed, b-owed or aw-waiting
   std::string reset_when;
+  // Output row at which R is withheld, and for how many cycles, so that the engine starves
+  int starve_row = -1;
+  uint64_t starve_cycles = 0;
   int expect_invalid_row = -1;
   // The specification's outcome of a uniform gray frame, read from memory
   bool expect_gray = false;
