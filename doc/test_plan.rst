@@ -55,11 +55,17 @@ One test can be run by hand, for example::
    * - ``--frames``, ``--back-to-back``, ``--vary``, ``--randomize``
      - Number of frames, the next START written while a frame runs, a new size, range and scene for each frame, or everything drawn from the seed
    * - ``--error``
-     - ``rd`` or ``wr``, ``slverr`` or ``decerr``, on the first burst touching row ``H/2`` of the left luma or disparity plane, or ``:row=R`` or ``:burst=N`` (the N-th burst of that direction)
+     - ``rd`` or ``wr``, ``slverr``, ``decerr`` or ``exokay``, on the first burst touching row ``H/2`` of the left luma or disparity plane, or ``:row=R`` or ``:burst=N`` (the N-th burst of that direction), or for writes ``:last`` (the burst whose last beat completes both output planes) and ``:conf`` (row ``R`` of the confidence plane instead of the disparity plane)
    * - ``--pending``
      - With ``--error``, the next frame's START is pending when the error hits
    * - ``--reset-order``
      - ``port`` or ``abort`` for the reset scenario
+   * - ``--reset-when``
+     - What the reset or the ABORT of the reset scenario must meet: ``w-owed`` (an accepted AW owed W beats), ``w-mid-burst`` (part of a burst's W beats stored), ``b-owed`` (B responses owed) or ``aw-waiting`` (AWVALID waiting), held by the memory until then
+   * - ``--b-latency``, ``--hold-pattern``
+     - Cycles added to every B response, and a repeating hold of AWREADY, WREADY or B (see `Memory model`_)
+   * - ``--starve-at``
+     - ``ROW:CYCLES``, R withheld for that many cycles once the write beats reach output row ``ROW``, so that the engine runs dry. At the end of the stretch no W beat may have moved for 1,000 cycles (or the engine did not run dry and the test fails), and then no accepted or waiting AW may be owed W beats, because an AW is raised only once its burst is buffered
    * - ``--set``
      - A register value (``POST_CTRL=2``), or ``CENSUS=random`` and ``WEIGHTS=random``
    * - ``--compare``
@@ -116,6 +122,21 @@ A test can also hold ARREADY low, raise no new R beat, or raise no new B
 response for a stretch of its own choosing, on top of any mode. A beat already
 on R or B stays until it is taken.
 
+With ``--b-latency N`` every B response comes at least N cycles after the last
+W beat of its burst, so a frame ends with many write bursts open. With
+``--hold-pattern CHANNEL:LOW/HIGH`` the memory holds AWREADY low, WREADY low,
+or raises no new B response (``aw``, ``w`` or ``b``) for LOW cycles out of
+every LOW + HIGH, from a phase drawn from the seed. Long holds of one channel
+let the others run ahead, so AW runs ahead of W, W of AW, and B responses pile
+up. A test with a pattern fails when the pattern never met a transfer waiting
+on it, and a test with ``--b-latency`` fails unless two write bursts were open
+at once. Every test prints a ``write cover:`` line with the most write bursts
+open at once and the cycles that each hold met.
+
+The ``:last`` write error is given to the B response of the burst that
+completes the frame's bytes of both planes. Because writes use one ID and B
+responses return in AW order, that is the frame's last B response.
+
 With ``--aw-after-w`` (on top of any mode) the memory raises AWREADY for a
 burst only after it has seen WVALID of that burst, which AXI allows a
 subordinate to do. A block that waits for AWREADY before it drives W would hang
@@ -145,6 +166,10 @@ Checks in every test
      - harness and SVA
    * - Every output byte written exactly once per good frame, nothing written twice in an aborted one
      - harness, at the frame end
+   * - When ``irq_o`` rises at a frame end, no write burst is open at the memory (accepted on AW and not answered on B), no W beat waits for its AW, and AWVALID and WVALID are low, as seen before that edge's handshakes. A frame that ended with a cause also has no read burst outstanding and ARVALID low, unless the next START was already pending
+     - harness, every frame
+   * - A read of ``STATUS`` that shows IDLE finds the memory with nothing outstanding and no AR, AW or W valid up
+     - harness, every read of ``STATUS``
    * - Every APB access completes without wait states
      - harness
    * - No hang within a per-frame cycle limit or 100,000 cycles without an AXI handshake. On a hang the queues and the block's status are printed
@@ -630,6 +655,15 @@ uniqueness and margin tests stay off in it.
    * - ``path_aw_after_w``
      - path
      - Random memory timing where AWREADY waits for WVALID of its burst (``--aw-after-w``). The frame must complete and match, and at least one W beat must be accepted ahead of its AW
+   * - ``wr_b_delayed_far``
+     - path
+     - Every B response at least 3,000 cycles behind its last W beat, so that dozens of write bursts are open at once and the frame's end must wait for the last of them
+   * - ``wr_aw_only_when_buffered``
+     - path
+     - R withheld for 3,000 cycles from output row 16, so that the engine runs dry with the write side part way through a row. Every AW raised before or during the stretch must have had all its W beats sent (``--starve-at``)
+   * - ``wr_hold_patterns``
+     - path
+     - AWREADY held 300 of every 500 cycles, WREADY 500 of every 800 and B 700 of every 850, out of phase, on top of random timing, so that AW runs ahead of W, W ahead of AW and B responses pile up
    * - ``mesh_radial``
      - path, mesh
      - Radial lens meshes on both cameras
@@ -701,10 +735,22 @@ uniqueness and margin tests stay off in it.
      - The same draw at a fixed 320 columns and 128 levels
    * - ``err_read_slverr``, ``err_write_decerr``
      - path, errors
-     - An error response in mid-frame, the cause bit, then a correct frame
+     - An error response in mid-frame, the cause bit, ``STATUS`` IDLE alone and the memory empty once the failed frame has ended, then a correct frame
    * - ``err_read_decerr_pending``, ``err_write_slverr_pending``, ``err_read_burst_count``
      - path, errors
      - The same with the next START pending. The next frame launches and is correct, and the failed frame's record survives it
+   * - ``err_write_exokay``
+     - path, errors
+     - EXOKAY on a B response in mid-frame, which must give the cause WR_SLVERR
+   * - ``err_write_conf_decerr``
+     - path, errors
+     - DECERR on the first burst of confidence row ``H/2``, so that a B error of the confidence plane gives WR_DECERR as one of the disparity plane does
+   * - ``err_write_last_b``
+     - path, errors
+     - SLVERR on the frame's last B response, after every byte of both planes has been written. The frame must still end with the cause WR_SLVERR
+   * - ``err_write_two_causes``
+     - path, errors
+     - SLVERR on the seventh write burst and DECERR on the eighth, with B responses 400 cycles late so that the eighth is accepted before the first error returns. Both cause bits must be set
    * - ``skid_abort_after_start``
      - regs, path, errors
      - ABORT at every cycle from 0 to 24 after START with ARREADY held low from START, then at every second cycle from 26 to 60 with R withheld from START instead, so that the abort meets the launch, the first mesh requests and the first fills
@@ -732,6 +778,9 @@ uniqueness and margin tests stay off in it.
    * - ``skid_abort_miss_counters``
      - regs, path, errors
      - The miss counters of frames aborted with AR held, the case where a cache's line request is dropped in a skid, equal the line reads at the port
+   * - ``skid_abort_write_owed``
+     - regs, path, errors
+     - ABORT while output rows are written with AWVALID waiting on a held AWREADY, with W beats owed to accepted bursts on a held WREADY, with both, and with W and B held. Every waiting AW must be accepted and every owed W beat sent before the frame ends
    * - ``reset_port_mid_frame``
      - path, reset
      - ``rst_ni`` and the port reset together in mid-frame with transactions in flight, APB access in the first cycle after reset, registers back at reset values, then a correct frame
@@ -741,6 +790,12 @@ uniqueness and margin tests stay off in it.
    * - ``reset_abort_idle_reset``
      - path, reset, errors
      - ABORT, wait for ``STATUS.IDLE``, check that nothing is in flight at the memory, then ``rst_ni`` alone and a correct frame
+   * - ``reset_port_w_mid_burst``, ``reset_port_b_owed``
+     - path, reset
+     - ``rst_ni`` and the port reset together while WREADY is held part way through a write burst, or while B responses are withheld. No W beat may follow the reset without a new AW, and the next frame must be correct
+   * - ``reset_abort_w_owed``
+     - path, reset, errors
+     - ABORT while accepted bursts are owed W beats on a held WREADY, then ``STATUS.IDLE`` only once every owed beat is sent, then ``rst_ni`` alone and a correct frame
    * - ``accuracy_320x240_d64``
      - path, refine, conf, lr, median
      - Accuracy target on the accuracy scene set, every pixel also compared with the model
@@ -773,12 +828,16 @@ back:
 
 A negative row counts from the frame end (``-1`` is the last row), and
 ``A..B`` or ``A..B:STEP`` makes one round per value. The flags ``/ar``, ``/r``
-and ``/b`` hold ARREADY low, withhold R beats or withhold B responses. After
+and ``/b`` hold ARREADY low, withhold R beats or withhold B responses, and
+``/aw`` and ``/w`` hold AWREADY or WREADY low. After
 ``start+N`` the holds run from START. After any other point they begin at the
 point, and the round waits until ARVALID waits under ``/ar``, a read is
-outstanding under ``/r`` and a write is outstanding under ``/b``, and fails if
+outstanding under ``/r``, a write is outstanding under ``/b``, AWVALID waits
+under ``/aw`` and an accepted AW is owed W beats under ``/w``, and fails if
 that takes more than 4,000 cycles. Withheld read data can stop the block before
 it raises another AR, so ``/ar/r`` needs only a waiting or outstanding read.
+The block may send W beats ahead of their AW, so ``/aw/w`` likewise needs only
+one of the two.
 The holds then last 4 to 40 cycles more before the ABORT and 0 to 120 after
 it, drawn from the seed, so that the client skids fill up behind a waiting AR.
 With ``/err`` a withheld burst answers SLVERR, so the cause is ABORT and
@@ -798,8 +857,11 @@ then polls for ``STATUS.IDLE`` and checks that ``STATUS`` is IDLE alone, that
 not compared after ``/pend``, as for back-to-back frames. Every byte of an aborted frame is written at most once and
 inside its planes, and a read outside the rows of the current or queued frame,
 or with no frame running, fails the test. A test also fails when no ABORT met a
-waiting AR although a round held AR, or no outstanding read although a round
-withheld R.
+waiting AR although a round held AR, no outstanding read although a round
+withheld R, no waiting AW although a round held AW, or no W beats owed although
+a round held W. A burst whose AW waited at the ABORT must keep AWVALID up and
+send all its W beats, which the port checks and the empty memory at IDLE
+confirm.
 
 The skids cannot be seen from the ports, so a request held in one is inferred
 from a waiting AR. The assertions at the end of ``tmk_top`` check at every
@@ -875,6 +937,14 @@ with ``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
      - ``reset_port_mid_frame`` (the queues at the reset are printed)
    * - ARVALID waiting and reads outstanding at an ABORT
      - ``skid_abort_*`` (checked per round, see below)
+   * - Write bursts open at once (the largest number is printed)
+     - ``wr_b_delayed_far`` (checked, at least two)
+   * - AWVALID, WVALID and a due B response met by a hold pattern
+     - ``wr_hold_patterns`` (checked per channel)
+   * - AWVALID waiting and W beats owed at an ABORT
+     - ``skid_abort_write_owed`` (checked per round)
+   * - Reset with a write burst part way through its W beats, or with B responses owed
+     - ``reset_port_w_mid_burst``, ``reset_port_b_owed`` (checked)
 
 Functional cover groups
 =======================
