@@ -113,13 +113,15 @@ younger burst can complete first. The ``fixed`` mode keeps the throughput
 strips comparable from run to run. A beat counts as interleaved when its ID
 differs from the previous beat's while that earlier burst is still unfinished.
 
-Errors are injected by address range or by burst count, once per rule. A read
+Errors are injected by address range, by burst count or on the frame's last
+write burst, once per rule. EXOKAY can be injected as well as SLVERR and
+DECERR. A read
 error is given on every beat of the burst, a write error on its B response. The
 port reset drops every transaction in flight. Every READY is high in the first
 cycle after a port reset.
 
-A test can also hold ARREADY low, raise no new R beat, or raise no new B
-response for a stretch of its own choosing, on top of any mode. A beat already
+A test can also hold ARREADY, AWREADY or WREADY low, raise no new R beat, or
+raise no new B response for a stretch of its own choosing, on top of any mode. A beat already
 on R or B stays until it is taken.
 
 With ``--b-latency N`` every B response comes at least N cycles after the last
