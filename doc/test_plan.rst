@@ -659,7 +659,7 @@ uniqueness and margin tests stay off in it.
      - Random memory timing where AWREADY waits for WVALID of its burst (``--aw-after-w``). The frame must complete and match, and at least one W beat must be accepted ahead of its AW
    * - ``wr_b_delayed_far``
      - path
-     - Every B response at least 3,000 cycles behind its last W beat, so that dozens of write bursts are open at once and the frame's end must wait for the last of them
+     - Every B response at least 10,000 cycles behind its last W beat, so that every write burst of the frame is open at once and the frame's end must wait for the last of them
    * - ``wr_aw_only_when_buffered``
      - path
      - R withheld for 3,000 cycles from output row 16, so that the engine runs dry with the write side part way through a row. Every AW raised before or during the stretch must have had all its W beats sent (``--starve-at``)

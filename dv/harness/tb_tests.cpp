@@ -1457,8 +1457,8 @@ void Test::scenario_reset() {
     }
     env_.run(static_cast<uint64_t>(random_.range(4, 40)));
     expect(met(), "--reset-when " + o_.reset_when + ": the condition no longer holds at the reset");
-    std::printf("reset when %s: %zu accepted bursts owed W beats (%u beats of the oldest stored), %zu write bursts not "
-                "answered, AWVALID waiting %d\n",
+    std::printf("reset when %s: %zu accepted bursts owed W beats (the oldest has %u of its beats stored), %zu write "
+                "bursts not answered, AWVALID waiting %d\n",
                 o_.reset_when.c_str(), env_.axi.writes_waiting_for_data(), env_.axi.head_beats_stored(),
                 env_.axi.writes_outstanding(), env_.axi.aw_waiting());
     expect(!mid_burst || env_.axi.head_beats_stored() > 0,
