@@ -31,18 +31,21 @@ void usage() {
       "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
       "  row and left by one column)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
+      "  --b-latency CYCLES (added to every B response) --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
+      "  LOW + HIGH)\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
       "  --ndisp given is kept)\n"
-      "  --error rd|wr:slverr|decerr[:row=R|:burst=N] --pending --reset-order port|abort\n"
+      "  --error rd|wr:slverr|decerr|exokay[:row=R|:burst=N|:last|:conf] --pending --reset-order port|abort\n"
       "  --reset-at POINT (points of held-abort rounds without holds, a reset and a clean frame each, instead of\n"
       "  one reset at half the write beats)\n"
+      "  --reset-when w-owed|w-mid-burst|b-owed|aw-waiting --starve-at ROW:CYCLES (R withheld from output row ROW)\n"
       "  --set REGISTER=VALUE[,VALUE...] (one value per frame, repeating; also CENSUS=random, WEIGHTS=random)\n"
       "  --compare all|disp|none\n"
       "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
       "  --expect-gray --expect-unique ties|ratio|margin[,...] --expect-weights N\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
-      "  /ar /r /b /err /pend /clean; N may be a range A..B or A..B:STEP, R below 0 counts from the last row,\n"
-      "  /clean follows each round of a range with a clean frame;\n"
+      "  /ar /r /b /aw /w /err /pend /clean; N may be a range A..B or A..B:STEP, R below 0 counts from the last\n"
+      "  row, /clean follows each round of a range with a clean frame;\n"
       "  reads=N+C, src=R+C and row=R+C abort exactly C cycles after the point, C a number or a range)\n");
 }
 
@@ -130,6 +133,21 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.refine_check = true;
     } else if (a == "--aw-after-w") {
       o.aw_after_w = true;
+    } else if (a == "--b-latency") {
+      o.b_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--hold-pattern") {
+      o.hold_patterns.push_back(value());
+    } else if (a == "--reset-when") {
+      o.reset_when = value();
+    } else if (a == "--starve-at") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) {
+        std::printf("--starve-at needs ROW:CYCLES\n");
+        return false;
+      }
+      o.starve_row = std::atoi(text.substr(0, colon).c_str());
+      o.starve_cycles = std::strtoull(text.substr(colon + 1).c_str(), nullptr, 0);
     } else if (a == "--expect-invalid-row") {
       std::string row = value();
       char* end = nullptr;
