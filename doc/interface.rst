@@ -116,7 +116,8 @@ channel. A read burst is 4 beats (a cache line) or up to 16 beats (mesh rows).
 Writes use ID 0 only, so B responses return in order. ``b_ready`` is high
 from the first clock edge after reset. Every W beat has all 16 strobes set. The
 block raises ``aw_valid`` only once every beat of the burst is buffered, and it
-may present W beats before, with or after their AW. A VALID, once raised, stays
+may present W beats before, with or after their AW handshake, but never before
+the cycle in which the burst's ``aw_valid`` rises. A VALID, once raised, stays
 high with its payload unchanged until the matching READY.
 
 A response other than OKAY is an error: SLVERR (2) and DECERR (3) on any R beat
@@ -221,7 +222,7 @@ A valid disparity is the disparity in pixels times 16. Its range is 0 to 2032,
 because a winner at the top of the range is never refined. The confidence of
 an invalid pixel is 0. Within a frame the block writes exactly the row bytes of
 every row once, in raster order of addresses per plane, and writes nothing
-else. Bytes between the row end and the
+else. The bursts of the two planes may interleave in any order. Bytes between the row end and the
 next row are never written.
 
 Registers
