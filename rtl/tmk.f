@@ -35,6 +35,7 @@ rtl/tmk_post_delay.sv
 rtl/tmk_post_lr.sv
 rtl/tmk_post_median.sv
 rtl/tmk_post_plane.sv
+rtl/tmk_post_write.sv
 rtl/tmk_post.sv
 rtl/tmk_skid.sv
 rtl/tmk_top.sv

@@ -405,6 +405,11 @@ package tmk_pkg;
     logic                 frame_last;
   } tmk_right_res_t;
 
+  // Output planes of tmk_post, the index of each plane's packer
+  localparam int unsigned PlaneCount = 2;
+  localparam int unsigned DispPlane = 0;
+  localparam int unsigned ConfPlane = 1;
+
   // ---------------------------------------------------------------------------
   // Shared functions
   // ---------------------------------------------------------------------------

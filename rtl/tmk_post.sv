@@ -1,10 +1,8 @@
 // Post-processing and output write manager
 //
 // Left results pass the left-right check and the 3x3 median, and each output
-// pixel goes to the packers of both planes. A burst is offered to AW only once
-// all its beats are queued, so its W beats go out in AW order from that cycle.
-// An abort stops new AWs, while every burst already raised or issued still
-// sends all its beats.
+// pixel goes to the packers of both planes. The write manager sends the
+// planes' bursts on AXI and reports the frame end.
 module tmk_post
   import tmk_pkg::*;
 #(
@@ -36,10 +34,7 @@ module tmk_post
     output axi_w_t         axi_w_o,
     output logic           axi_w_valid_o,
     input  logic           axi_w_ready_i,
-    // Only the response is used, writes carry ID 0
-    /* verilator lint_off UNUSEDSIGNAL */
     input  axi_b_t         axi_b_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           axi_b_valid_i,
     output logic           axi_b_ready_o,
     output logic           frame_done_o,
@@ -49,19 +44,8 @@ module tmk_post
     output logic           invalid_pixel_o
 );
 
-  localparam int unsigned OrderDepth = 8;
-  localparam int unsigned OutstandingWidth = 8;
-  localparam int unsigned PlaneCount = 2;
-  localparam int unsigned DispPlane = 0;
-  localparam int unsigned ConfPlane = 1;
-
-  typedef struct packed {
-    logic                 plane;
-    logic [BeatWidth-1:0] len;
-  } order_t;
-
+  // Frame start or abort, from the write manager
   logic flush;
-  assign flush = frame_start_i || frame_abort_i;
 
   // Left-right check
   logic [OutDispWidth-1:0] checked_disp;
@@ -145,9 +129,6 @@ module tmk_post
   logic [PlaneCount-1:0][DataWidth-1:0] beat;
   logic [PlaneCount-1:0] beat_pop;
 
-  assign out_ready  = (&pixel_ready) || frame_abort_i;
-  assign pixel_take = out_valid && (&pixel_ready) && !frame_abort_i;
-
   tmk_post_plane #(
       .PixelBytes(2)
   ) u_disp_plane (
@@ -194,178 +175,44 @@ module tmk_post
       .beat_pop_i   (beat_pop[ConfPlane])
   );
 
-  // AW, alternating between the planes when both have a burst ready
-  logic aw_valid_q;
-  addr_t aw_addr_q;
-  logic [BeatWidth-1:0] aw_len_q;
-  logic last_plane_q;
-  logic aw_load;
-  logic pick;
-  logic aw_handshake;
-  logic order_full;
-  logic [OutstandingWidth-1:0] outstanding_q;
-
-  assign aw_handshake = aw_valid_q && axi_aw_ready_i;
-  assign aw_load = !aw_valid_q && !frame_start_i && (|burst_valid) &&
-      !order_full && (outstanding_q != '1);
-  assign pick = (&burst_valid) ? !last_plane_q : burst_valid[ConfPlane];
-  assign burst_take[DispPlane] = aw_load && !pick;
-  assign burst_take[ConfPlane] = aw_load && pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q   <= 1'b0;
-      last_plane_q <= 1'b1;
-    end else if (aw_load) begin
-      aw_valid_q   <= 1'b1;
-      last_plane_q <= pick;
-    end else if (aw_handshake) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_addr_q <= burst_addr[pick];
-      aw_len_q  <= burst_len[pick];
-    end
-  end
-
-  always_comb begin
-    axi_aw_o        = '0;
-    axi_aw_o.id     = '0;
-    axi_aw_o.addr   = aw_addr_q;
-    axi_aw_o.len    = 8'(aw_len_q);
-    axi_aw_o.size   = AxiSize16;
-    axi_aw_o.burst  = AxiBurstIncr;
-    axi_aw_o.lock   = 1'b0;
-    axi_aw_o.cache  = AxiCacheModifiable;
-    axi_aw_o.prot   = '0;
-    axi_aw_o.qos    = '0;
-    axi_aw_o.region = '0;
-  end
-
-  assign axi_aw_valid_o = aw_valid_q;
-  assign burst_o = aw_handshake;
-
-  // W beats in AW order
-  order_t order_head;
-  order_t order_in;
-  logic order_valid;
-  logic [BeatWidth-1:0] beat_count_q;
-  logic w_handshake;
-  logic w_last;
-  logic [$clog2(OrderDepth+1)-1:0] order_count;
-
-  tmk_fifo #(
-      .Depth  (OrderDepth),
-      .entry_t(order_t)
-  ) u_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .push_i (aw_load),
-      .data_i (order_in),
-      .full_o (order_full),
-      .pop_i  (w_handshake && w_last),
-      .valid_o(order_valid),
-      .data_o (order_head),
-      .count_o(order_count)
+  // Write manager
+  tmk_post_write #(
+      .axi_aw_t(axi_aw_t),
+      .axi_w_t (axi_w_t),
+      .axi_b_t (axi_b_t)
+  ) u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (frame_start_i),
+      .frame_abort_i  (frame_abort_i),
+      .flush_o        (flush),
+      .pixel_disp_i   (out_disp),
+      .pixel_valid_i  (out_valid),
+      .pixel_ready_o  (out_ready),
+      .plane_ready_i  (pixel_ready),
+      .plane_valid_o  (pixel_take),
+      .burst_valid_i  (burst_valid),
+      .burst_addr_i   (burst_addr),
+      .burst_len_i    (burst_len),
+      .burst_take_o   (burst_take),
+      .plane_done_i   (plane_done),
+      .beat_i         (beat),
+      .beat_pop_o     (beat_pop),
+      .axi_aw_o       (axi_aw_o),
+      .axi_aw_valid_o (axi_aw_valid_o),
+      .axi_aw_ready_i (axi_aw_ready_i),
+      .axi_w_o        (axi_w_o),
+      .axi_w_valid_o  (axi_w_valid_o),
+      .axi_w_ready_i  (axi_w_ready_i),
+      .axi_b_i        (axi_b_i),
+      .axi_b_valid_i  (axi_b_valid_i),
+      .axi_b_ready_o  (axi_b_ready_o),
+      .frame_done_o   (frame_done_o),
+      .idle_o         (idle_o),
+      .err_o          (err_o),
+      .burst_o        (burst_o),
+      .invalid_pixel_o(invalid_pixel_o)
   );
-
-  // Queued when the AW is loaded, because a subordinate may wait for WVALID
-  // before it raises AWREADY
-  assign order_in = '{plane: pick, len: burst_len[pick]};
-  assign w_last = beat_count_q == order_head.len;
-  assign w_handshake = order_valid && axi_w_ready_i;
-  assign beat_pop[DispPlane] = w_handshake && (order_head.plane == 1'(DispPlane));
-  assign beat_pop[ConfPlane] = w_handshake && (order_head.plane == 1'(ConfPlane));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_count_q <= '0;
-    end else if (w_handshake) begin
-      beat_count_q <= w_last ? '0 : beat_count_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    axi_w_o      = '0;
-    axi_w_o.data = beat[order_head.plane];
-    axi_w_o.strb = '1;
-    axi_w_o.last = w_last;
-  end
-
-  assign axi_w_valid_o = order_valid;
-
-  // B responses
-  logic b_ready_q;
-  logic b_handshake;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_ready_q <= 1'b0;
-    end else begin
-      b_ready_q <= 1'b1;
-    end
-  end
-
-  assign axi_b_ready_o = b_ready_q;
-  assign b_handshake   = axi_b_valid_i && b_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_q + OutstandingWidth'(aw_handshake) -
-          OutstandingWidth'(b_handshake);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o <= '0;
-      if (b_handshake) begin
-        err_o.wr_slverr <= (axi_b_i.resp == AxiRespSlvErr) || (axi_b_i.resp == AxiRespExOkay);
-        err_o.wr_decerr <= axi_b_i.resp == AxiRespDecErr;
-      end
-    end
-  end
-
-  // Frame end and idle
-  logic active_q;
-  logic nothing_owed;
-
-  assign nothing_owed = (outstanding_q == '0) && !aw_valid_q && !order_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q     <= 1'b0;
-      frame_done_o <= 1'b0;
-    end else begin
-      frame_done_o <= 1'b0;
-      if (frame_start_i) begin
-        active_q <= 1'b1;
-      end else if (frame_abort_i) begin
-        active_q <= 1'b0;
-      end else if (active_q && (&plane_done) && nothing_owed) begin
-        active_q     <= 1'b0;
-        frame_done_o <= 1'b1;
-      end
-    end
-  end
-
-  assign idle_o = nothing_owed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      invalid_pixel_o <= 1'b0;
-    end else begin
-      invalid_pixel_o <= pixel_take && (out_disp == DispInvalid);
-    end
-  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -393,62 +240,6 @@ module tmk_post
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pixel_take && out_disp == DispInvalid |-> out_conf == '0)
   else $error("tmk_post: confidence of an invalid pixel");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(
-      axi_aw_o
-  ))
-  else $error("tmk_post: AW changed before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(
-      axi_w_o
-  ))
-  else $error("tmk_post: W changed before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_aw_valid_o && !$past(
-      axi_aw_valid_o
-  ) |-> !$past(
-      frame_abort_i
-  ))
-  else $error("tmk_post: new AW during an abort");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_handshake |-> beat_count_q <= order_head.len)
-  else $error("tmk_post: W beats beyond the AW length");
-
-  // Beats owed by every AW raised, against the W beats sent
-  localparam int unsigned OwedWidth = $clog2(OrderDepth * (2 ** BeatWidth) + 1);
-
-  logic [OwedWidth-1:0] beats_owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beats_owed_q <= '0;
-    end else begin
-      beats_owed_q <= beats_owed_q + (aw_load ? OwedWidth'(burst_len[pick]) + 1'b1 : '0) -
-          OwedWidth'(w_handshake);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_w_valid_o == (beats_owed_q != '0))
-  else $error("tmk_post: W beats do not match the AWs raised");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beats_owed_q <= OwedWidth'(OrderDepth * (2 ** BeatWidth)))
-  else $error("tmk_post: more W beats owed than the order queue holds");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_handshake |-> outstanding_q != '0 || aw_handshake)
-  else $error("tmk_post: B response without an outstanding burst");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> burst_valid[pick])
-  else $error("tmk_post: burst taken from a plane without one");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= ($clog2(
-      OrderDepth + 1
-  ))'(OrderDepth))
-  else $error("tmk_post: order queue count beyond its depth");
 `endif
 
 endmodule

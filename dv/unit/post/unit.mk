@@ -7,6 +7,7 @@ POST_SOURCES := \
 	rtl/tmk_post_lr.sv \
 	rtl/tmk_post_median.sv \
 	rtl/tmk_post_plane.sv \
+	rtl/tmk_post_write.sv \
 	rtl/tmk_post.sv \
 	dv/unit/post/tb_post.sv
 
