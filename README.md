@@ -178,6 +178,7 @@ RTL of this tree unless the row says otherwise.
 | `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` | pass in all seven groups, which hold all 16 distinct parts: `tmk_sel` with `tmk_rd`; the left `tmk_tcache` with the shared horizontal lane (16 instances); the right `tmk_tcache` with `tmk_hagg` and `tmk_vagg`; `tmk_cwgt` with `tmk_mesh`; `tmk_post` with the shared vertical lane (16 instances); the glue of `tmk_top` with `tmk_lbuf`, `tmk_regs` and `tmk_remap`; the weight lane of `tmk_hagg`. Each build at most 2.33 GB and each group 4 to 13 minutes | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
+| `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
 
 ### Layout
 
@@ -209,7 +210,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
 | `tmk_post_median` (with its 10 macros) | | | | | | | not run | |
 | `tmk_post_plane` (disparity plane) | | | | | | | not run | |
-| `tmk_post` write-manager logic | | | | | | | not run | |
+| `tmk_post_write` | | | | | | | not run | |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
@@ -220,13 +221,17 @@ every module it instantiates are the same in this tree, and that the SDC
 differs at most in the parameters of other units. Since 591bf05 the package
 `tmk_pkg` holds one more field of the frame configuration (FLOOR of
 `UNIQUENESS`), which widens the configuration input of every unit that takes
-it and changes no logic outside `tmk_regs` and `tmk_sel`. A commit in the RTL
-column is the commit of the clone that ran the layout.
+it and changes no logic outside `tmk_regs` and `tmk_sel`. It also holds the
+plane count and the plane indices of `tmk_post`, which only `tmk_post` and
+`tmk_post_write` read. A commit in the RTL column is the commit of the clone
+that ran the layout.
 
 `tmk_cwgt` is laid out as its two parts. `tmk_post` is laid out as
-`tmk_post_lr`, which holds `tmk_post_delay`, `tmk_post_median` and the
-disparity instance of `tmk_post_plane`. The confidence instance differs only
-in its pixel width (`PixelBytes` 1 against 2). The parts of the left tile
+its parts `tmk_post_lr` (which holds `tmk_post_delay`), `tmk_post_median`, the
+disparity instance of `tmk_post_plane` and the write manager
+`tmk_post_write`. Outside these instances `tmk_post` holds only wires. The
+confidence instance of `tmk_post_plane` differs only in its
+pixel width (`PixelBytes` 1 against 2). The parts of the left tile
 cache, the one with the deeper sample FIFO, take stage types that
 `tmk_tcache` derives from its configuration, and a top-level parameter cannot
 set a type. Each part therefore runs under a layout wrapper in `syn/pnr/` that
@@ -245,12 +250,11 @@ both above the 40,000 cells that one run holds. No parameter brings them
 under it, because their logic is sized by the window sizes in `tmk_pkg`,
 which no top-level parameter sets, and at 1.8 GB plus 0.27 GB per thousand
 routed components their detailed routing would need about 18 GB and 16 GB.
-The write-manager logic of `tmk_post` (AW selection, the order queue, the W
-beats, B responses and frame done) sits in `tmk_post` itself beside its parts,
-so it cannot be laid out apart from them, and `tmk_post` whole is above
-40,000 cells (the disparity plane alone has 24,253 after the flow's
-synthesis). The other parts marked "not run" are below 40,000 cells after the
-flow's synthesis (`tmk_tcache_tag_layout` 36,501, `tmk_post_plane` 24,253,
+`tmk_post` whole is above 40,000 cells (the disparity plane alone has 24,253
+after the flow's synthesis). `tmk_post_write` has 765 cells after `make synth
+UNIT=tmk_post_write` and has not been through the flow's synthesis. The other
+parts marked "not run" are below 40,000 cells after the flow's synthesis
+(`tmk_tcache_tag_layout` 36,501, `tmk_post_plane` 24,253,
 `tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data_layout` 12,629 with its
 macros, `tmk_post_median` 6,555 with its macros) and have not been run. The whole-block area, the sum of
 the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
@@ -293,14 +297,12 @@ touch the documents only.
   and of the last four units `tmk_cwgt_census`, `tmk_post_lr` and
   `tmk_tcache_miss`. No unit has used its two attempts. Still without a
   layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
-  `tmk_tcache`, `tmk_post_median` and `tmk_post_plane`, all under 40,000
-  cells, and three pieces that no run can take as the RTL stands:
+  `tmk_tcache`, `tmk_post_median`, `tmk_post_plane` and `tmk_post_write`, all
+  under 40,000 cells, and two pieces that no run can take as the RTL stands:
   `tmk_cwgt_weight` (61,601 cells) and `tmk_lbuf` (52,931 cells with 104
-  macros), which no parameter brings under 40,000 cells, and the write-manager
-  logic of `tmk_post`, which has no module of its own. Splitting
-  `tmk_cwgt_weight` into its vertical and horizontal weights and moving the
-  write manager of `tmk_post` into a module would make parts of them. The
-  layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
+  macros), which no parameter brings under 40,000 cells. Splitting
+  `tmk_cwgt_weight` into its vertical and horizontal weights would make parts
+  of it. The layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
   of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
   lane index became a port, and has not been rerun. Under the load of this
   machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
