@@ -429,7 +429,7 @@ and in the aggregation testbench were not examined.
    * - Reset and flush blocks of valid flags and counters (``tmk_regs``,
        ``tmk_sel``, ``tmk_sel_finish``, ``tmk_sel_ring``, ``tmk_cwgt_census``,
        ``tmk_mesh_column`` stages, ``tmk_mesh_pixel``, ``tmk_tcache_data``,
-       ``tmk_tcache_tag``, ``tmk_tcache_miss``, ``tmk_post``,
+       ``tmk_tcache_tag``, ``tmk_tcache_miss``, ``tmk_post_write``,
        ``tmk_post_median``, ``tmk_post_lr``, ``tmk_post_delay``, ``tmk_rd``,
        ``tmk_remap``)
      - Kept apart. The same reset pattern on different registers.
@@ -445,7 +445,7 @@ and in the aggregation testbench were not examined.
        ``tmk_cwgt_weight`` and ``tmk_post``
      - Kept apart. Row and column counters of different widths, and the ones
        in ``tmk_cwgt_weight`` and ``tmk_post`` only feed assertions.
-   * - AR fields of ``tmk_rd`` and AW fields of ``tmk_post``
+   * - AR fields of ``tmk_rd`` and AW fields of ``tmk_post_write``
      - Kept apart. The two channels are different type parameters, which a
        package function cannot return, and every field is a constant.
    * - Handshake stability assertions of ``tmk_mesh_fetch``,
