@@ -859,6 +859,8 @@ rows, ring pointers, windows) and the frame runs.
 
 A frame ends when the last B response of both output planes has returned, or
 after an error or abort once nothing is outstanding (see `Errors and abort`_).
+A frame that ends normally has no read burst outstanding either, because every
+read of the frame feeds its output.
 At the end the block writes record ``seq mod 2`` (sequence number, cause,
 configuration errors, counters), sets its FULL bit, and sets
 ``INT_STATUS.DONE``, and ``INT_STATUS.ERROR`` when the cause is nonzero.
