@@ -19,7 +19,8 @@ rtl/tmk_remap.sv
 rtl/tmk_lbuf_ring.sv
 rtl/tmk_lbuf.sv
 rtl/tmk_cwgt_census.sv
-rtl/tmk_cwgt_weight.sv
+rtl/tmk_cwgt_vweight.sv
+rtl/tmk_cwgt_hweight.sv
 rtl/tmk_cwgt.sv
 rtl/tmk_vagg_lane.sv
 rtl/tmk_vagg.sv

@@ -43,10 +43,27 @@ module tmk_cwgt
       .word_ready_i (agg_word_ready_i)
   );
 
-  // Aggregation ring side
-  tmk_cwgt_weight #(
+  tmk_center_px_t center;
+  tmk_vstep_t     step;
+  tmk_hside_t     side;
+
+  // Center pixel of the column
+  always_comb begin
+    center.y_left     = agg_col_i.word[HalfWindowSize].y_left;
+    center.u_left     = agg_col_i.word[HalfWindowSize].u_left;
+    center.v_left     = agg_col_i.word[HalfWindowSize].v_left;
+    center.inv_left   = agg_col_i.word[HalfWindowSize].inv_left;
+    center.inv_right  = agg_col_i.word[HalfWindowSize].inv_right;
+    center.xc         = agg_col_i.xc;
+    center.y          = agg_col_i.y;
+    center.phantom    = agg_col_i.phantom;
+    center.frame_last = agg_col_i.frame_last;
+  end
+
+  // Vertical weights, which own the column handshake
+  tmk_cwgt_vweight #(
       .Cfg(Cfg)
-  ) u_weight (
+  ) u_vweight (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
@@ -55,9 +72,43 @@ module tmk_cwgt
       .col_i        (agg_col_i),
       .col_valid_i  (agg_col_valid_i),
       .col_ready_o  (agg_col_ready_o),
-      .pkt_o        (pkt_o),
-      .pkt_valid_o  (pkt_valid_o),
-      .pkt_ready_i  (pkt_ready_i)
+      .step_o       (step),
+      .step_valid_o (pkt_valid_o),
+      .step_ready_i (pkt_ready_i)
   );
+
+  // Horizontal weights, in step with the vertical ones
+  tmk_cwgt_hweight #(
+      .Cfg(Cfg)
+  ) u_hweight (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .frame_start_i(frame_start_i),
+      .frame_abort_i(frame_abort_i),
+      .center_i     (center),
+      .col_valid_i  (agg_col_valid_i),
+      .col_ready_i  (agg_col_ready_o),
+      .side_o       (side)
+  );
+
+  // Column packet
+  always_comb begin
+    pkt_o.code_left  = step.code_left;
+    pkt_o.code_right = step.code_right;
+    pkt_o.wv         = step.wv;
+    pkt_o.xc         = step.xc;
+    pkt_o.y          = step.y;
+    pkt_o.phantom    = step.phantom;
+    pkt_o.side       = side;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_valid_o && pkt_o.side.out_valid |->
+                   (pkt_o.side.out_x < cfg_i.width) && (pkt_o.side.out_y < cfg_i.height))
+  else $error("tmk_cwgt: output pixel outside the frame");
+`endif
 
 endmodule

@@ -332,6 +332,20 @@ package tmk_pkg;
     logic                           frame_last;
   } tmk_agg_col_t;
 
+  // Center pixel of one aggregation column, the input of the horizontal
+  // weight window (tmk_cwgt_hweight)
+  typedef struct packed {
+    logic [7:0] y_left;
+    logic [7:0] u_left;
+    logic [7:0] v_left;
+    logic       inv_left;
+    logic       inv_right;
+    coord_t     xc;
+    coord_t     y;
+    logic       phantom;
+    logic       frame_last;
+  } tmk_center_px_t;
+
   // ---------------------------------------------------------------------------
   // Aggregation streams
   // ---------------------------------------------------------------------------
@@ -358,6 +372,17 @@ package tmk_pkg;
     logic                    phantom;
     tmk_hside_t              side;
   } tmk_col_pkt_t;
+
+  // The fields of tmk_col_pkt_t ahead of its side information, as the
+  // vertical weights (tmk_cwgt_vweight) produce them
+  typedef struct packed {
+    code_t [WindowSize-1:0]  code_left;
+    code_t [WindowSize-1:0]  code_right;
+    wcode_t [WindowSize-1:0] wv;
+    coord_t                  xc;
+    coord_t                  y;
+    logic                    phantom;
+  } tmk_vstep_t;
 
   // One disparity group of vertical sums, lanes in disparity order
   // col_weight is the column's vertical weight sum Sv, the same in every group

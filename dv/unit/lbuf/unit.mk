@@ -6,7 +6,8 @@ LBUF_SOURCES := \
 	rtl/tmk_lbuf_ring.sv \
 	rtl/tmk_lbuf.sv \
 	rtl/tmk_cwgt_census.sv \
-	rtl/tmk_cwgt_weight.sv \
+	rtl/tmk_cwgt_vweight.sv \
+	rtl/tmk_cwgt_hweight.sv \
 	rtl/tmk_cwgt.sv \
 	dv/unit/lbuf/tb_lbuf.sv
 

@@ -1,19 +1,17 @@
-// Vertical and horizontal weight codes of each column step
+// Vertical weight codes of each column step
 //
 // Every aggregation column gives the 31 vertical weight codes between its
-// centre row and each row. Its centre pixel also enters a 31-step window,
-// whose middle entry is the output pixel of the step, and the horizontal codes
-// are taken between that pixel and every entry of its own row. Each entry
-// carries its row, so entries of the neighbouring row, phantoms and the empty
-// entries at the frame start weigh 0.
-module tmk_cwgt_weight
+// centre row and each row, and passes its census codes on beside them. Rows
+// outside the frame and phantom steps weigh 0 and carry zero codes. This part
+// owns the column handshake, and tmk_cwgt_hweight advances on its ready.
+module tmk_cwgt_vweight
   import tmk_pkg::*;
 #(
     parameter tmk_cfg_t Cfg = TmkDefaultCfg
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
-    // Only the weight shift and table are used here
+    // Only the weight shift and table are used here, and the frame size by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  tmk_frame_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,9 +20,9 @@ module tmk_cwgt_weight
     input  tmk_agg_col_t   col_i,
     input  logic           col_valid_i,
     output logic           col_ready_o,
-    output tmk_col_pkt_t   pkt_o,
-    output logic           pkt_valid_o,
-    input  logic           pkt_ready_i
+    output tmk_vstep_t     step_o,
+    output logic           step_valid_o,
+    input  logic           step_ready_i
 );
 
   localparam int unsigned Size = WindowSize;
@@ -40,48 +38,32 @@ module tmk_cwgt_weight
     logic [7:0] v;
   } colour_t;
 
-  typedef struct packed {
-    colour_t colour;
-    logic    inv_left;
-    logic    inv_right;
-    coord_t  x;
-    coord_t  y;
-    logic    phantom;
-  } entry_t;
-
-  // Stage 1: column and centre-row window
+  // Stage 1: column
+  // The frame end of the column is left unused, because it travels with the
+  // horizontal side information
+  /* verilator lint_off UNUSEDSIGNAL */
   tmk_agg_col_t            column_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    column_valid_q;
-  entry_t       [Size-1:0] entry_q;
-  logic         [Size-1:0] entry_valid_q;
-  entry_t                  new_entry;
 
   // Stage 2: colour distances
   sum_t         [Size-1:0] vertical_sum_q;
-  sum_t         [Size-1:0] horizontal_sum_q;
   logic         [Size-1:0] vertical_mask_q;
-  logic         [Size-1:0] horizontal_mask_q;
   code_t        [Size-1:0] code_left_q;
   code_t        [Size-1:0] code_right_q;
   coord_t                  xc_q;
   coord_t                  y_q;
   logic                    phantom_q;
-  logic                    frame_last_q;
-  logic                    out_valid_q;
-  coord_t                  out_x_q;
-  coord_t                  out_y_q;
-  logic                    out_inv_left_q;
-  logic                    out_inv_right_q;
   logic                    sums_valid_q;
 
-  // Stage 3: packet
-  tmk_col_pkt_t            pkt_q;
-  logic                    pkt_valid_q;
+  // Stage 3: step
+  tmk_vstep_t              step_q;
+  logic                    step_valid_q;
 
   logic                    enable;
   logic                    accept;
 
-  assign enable      = !pkt_valid_q || pkt_ready_i;
+  assign enable      = !step_valid_q || step_ready_i;
   assign col_ready_o = enable;
   assign accept      = col_valid_i && enable;
 
@@ -113,36 +95,19 @@ module tmk_cwgt_weight
   endfunction
 
   // Stage 1
-  always_comb begin
-    new_entry.colour =
-        word_colour(col_i.word[Half].y_left, col_i.word[Half].u_left, col_i.word[Half].v_left);
-    new_entry.inv_left = col_i.word[Half].inv_left;
-    new_entry.inv_right = col_i.word[Half].inv_right;
-    new_entry.x = col_i.xc;
-    new_entry.y = col_i.y;
-    new_entry.phantom = col_i.phantom;
-  end
-
   always_ff @(posedge clk_i) begin
     if (accept) begin
       column_q <= col_i;
-      for (int i = 0; i < Size - 1; i++) begin
-        entry_q[i] <= entry_q[i+1];
-      end
-      entry_q[Size-1] <= new_entry;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       column_valid_q <= 1'b0;
-      entry_valid_q  <= '0;
     end else if (frame_start_i || frame_abort_i) begin
       column_valid_q <= 1'b0;
-      entry_valid_q  <= '0;
     end else if (accept) begin
       column_valid_q <= 1'b1;
-      entry_valid_q  <= {1'b1, entry_valid_q[Size-1:1]};
     end else if (enable) begin
       column_valid_q <= 1'b0;
     end
@@ -165,20 +130,9 @@ module tmk_cwgt_weight
         code_right_q[j] <= (column_q.row_valid[j] && !column_q.phantom) ?
             column_q.word[j].code_right : '0;
       end
-      for (int i = 0; i < Size; i++) begin
-        horizontal_mask_q[i] <= entry_valid_q[Half] && entry_valid_q[i] && !entry_q[i].phantom &&
-            (entry_q[i].y == entry_q[Half].y);
-        horizontal_sum_q[i] <= colour_distance(entry_q[Half].colour, entry_q[i].colour);
-      end
-      xc_q            <= column_q.xc;
-      y_q             <= column_q.y;
-      phantom_q       <= column_q.phantom;
-      frame_last_q    <= column_q.frame_last;
-      out_valid_q     <= entry_valid_q[Half];
-      out_x_q         <= entry_valid_q[Half] ? entry_q[Half].x : '0;
-      out_y_q         <= entry_valid_q[Half] ? entry_q[Half].y : '0;
-      out_inv_left_q  <= entry_valid_q[Half] && entry_q[Half].inv_left;
-      out_inv_right_q <= entry_valid_q[Half] && entry_q[Half].inv_right;
+      xc_q      <= column_q.xc;
+      y_q       <= column_q.y;
+      phantom_q <= column_q.phantom;
     end
   end
 
@@ -186,24 +140,14 @@ module tmk_cwgt_weight
   always_ff @(posedge clk_i) begin
     if (enable) begin
       for (int j = 0; j < Size; j++) begin
-        pkt_q.wv[j] <= vertical_mask_q[j] ? weight_code(
-            vertical_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table
-        ) : '0;
-        pkt_q.side.wh[j] <= horizontal_mask_q[j] ? weight_code(
-            horizontal_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table
-        ) : '0;
+        step_q.wv[j] <= vertical_mask_q[j] ?
+            weight_code(vertical_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table) : '0;
       end
-      pkt_q.code_left       <= code_left_q;
-      pkt_q.code_right      <= code_right_q;
-      pkt_q.xc              <= xc_q;
-      pkt_q.y               <= y_q;
-      pkt_q.phantom         <= phantom_q;
-      pkt_q.side.out_x      <= out_x_q;
-      pkt_q.side.out_y      <= out_y_q;
-      pkt_q.side.out_valid  <= out_valid_q;
-      pkt_q.side.inv_left   <= out_inv_left_q;
-      pkt_q.side.inv_right  <= out_inv_right_q;
-      pkt_q.side.frame_last <= frame_last_q;
+      step_q.code_left  <= code_left_q;
+      step_q.code_right <= code_right_q;
+      step_q.xc         <= xc_q;
+      step_q.y          <= y_q;
+      step_q.phantom    <= phantom_q;
     end
   end
 
@@ -211,24 +155,24 @@ module tmk_cwgt_weight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sums_valid_q <= 1'b0;
-      pkt_valid_q  <= 1'b0;
+      step_valid_q <= 1'b0;
     end else if (frame_start_i || frame_abort_i) begin
       sums_valid_q <= 1'b0;
-      pkt_valid_q  <= 1'b0;
+      step_valid_q <= 1'b0;
     end else if (enable) begin
       sums_valid_q <= column_valid_q;
-      pkt_valid_q  <= sums_valid_q;
+      step_valid_q <= sums_valid_q;
     end
   end
 
-  assign pkt_o       = pkt_q;
-  assign pkt_valid_o = pkt_valid_q;
+  assign step_o       = step_q;
+  assign step_valid_o = step_valid_q;
 
   // Assertions
 `ifndef SYNTHESIS
   initial begin
     assert (Cfg.Window == WindowSize)
-    else $fatal(1, "tmk_cwgt_weight: window differs from the package");
+    else $fatal(1, "tmk_cwgt_vweight: window differs from the package");
   end
 
   // Colour distance sums stay within three full-scale differences
@@ -236,9 +180,8 @@ module tmk_cwgt_weight
 
   for (genvar j = 0; j < Size; j++) begin : gen_sum_bound
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     sums_valid_q |-> (vertical_sum_q[j] <= SumBound) &&
-                     (horizontal_sum_q[j] <= SumBound))
-    else $error("tmk_cwgt_weight: distance sum beyond its bound");
+                     sums_valid_q |-> vertical_sum_q[j] <= SumBound)
+    else $error("tmk_cwgt_vweight: distance sum beyond its bound");
   end
 
   coord_t expect_x_q;
@@ -265,29 +208,25 @@ module tmk_cwgt_weight
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept |-> (col_i.xc == expect_x_q) && (col_i.y == expect_y_q))
-  else $error("tmk_cwgt_weight: step (%0d, %0d) out of order", col_i.xc, col_i.y);
+  else $error("tmk_cwgt_vweight: step (%0d, %0d) out of order", col_i.xc, col_i.y);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept |-> col_i.phantom == (col_i.xc >= cfg_i.width))
-  else $error("tmk_cwgt_weight: phantom flag off the frame end");
+  else $error("tmk_cwgt_vweight: phantom flag off the frame end");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && col_i.frame_last |->
                    col_i.xc == cfg_i.width + coord_t'(HalfWindowSize) - 1'b1)
-  else $error("tmk_cwgt_weight: frame end at the wrong step");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pkt_valid_o && pkt_o.side.out_valid |->
-                   (pkt_o.side.out_x < cfg_i.width) && (pkt_o.side.out_y < cfg_i.height))
-  else $error("tmk_cwgt_weight: output pixel outside the frame");
+  else $error("tmk_cwgt_vweight: frame end at the wrong step");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (col_valid_i && !col_ready_o |=> frame_abort_i || (col_valid_i && $stable(
       col_i
   ))))
-  else $error("tmk_cwgt_weight: column changed while stalled");
+  else $error("tmk_cwgt_vweight: column changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pkt_valid_o && !pkt_ready_i && !frame_abort_i |=>
-                    pkt_valid_o && $stable(
-      pkt_o
+                   (step_valid_o && !step_ready_i && !frame_abort_i |=>
+                    step_valid_o && $stable(
+      step_o
   )))
-  else $error("tmk_cwgt_weight: packet changed while stalled");
+  else $error("tmk_cwgt_vweight: step changed while stalled");
 `endif
 
 endmodule
