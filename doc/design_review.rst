@@ -442,9 +442,9 @@ and in the aggregation testbench were not examined.
      - Kept apart. An up and down counter of three lines counting different
        events.
    * - Raster position counters of ``tmk_lbuf_ring`` (input and commit),
-       ``tmk_cwgt_weight`` and ``tmk_post``
+       ``tmk_cwgt_vweight`` and ``tmk_post``
      - Kept apart. Row and column counters of different widths, and the ones
-       in ``tmk_cwgt_weight`` and ``tmk_post`` only feed assertions.
+       in ``tmk_cwgt_vweight`` and ``tmk_post`` only feed assertions.
    * - AR fields of ``tmk_rd`` and AW fields of ``tmk_post``
      - Kept apart. The two channels are different type parameters, which a
        package function cannot return, and every field is a constant.

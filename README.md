@@ -178,6 +178,7 @@ RTL of this tree unless the row says otherwise.
 | `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` | pass in all seven groups, which hold all 16 distinct parts: `tmk_sel` with `tmk_rd`; the left `tmk_tcache` with the shared horizontal lane (16 instances); the right `tmk_tcache` with `tmk_hagg` and `tmk_vagg`; `tmk_cwgt` with `tmk_mesh`; `tmk_post` with the shared vertical lane (16 instances); the glue of `tmk_top` with `tmk_lbuf`, `tmk_regs` and `tmk_remap`; the weight lane of `tmk_hagg`. Each build at most 2.33 GB and each group 4 to 13 minutes | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
+| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`) | none | `make synth UNIT=<module>` |
 
 ### Layout
 
@@ -203,7 +204,8 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_cwgt_weight` | | | | | | | not run | |
+| `tmk_cwgt_vweight` | | | | | | | not run | |
+| `tmk_cwgt_hweight` | | | | | | | not run | |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
@@ -223,7 +225,8 @@ differs at most in the parameters of other units. Since 591bf05 the package
 it and changes no logic outside `tmk_regs` and `tmk_sel`. A commit in the RTL
 column is the commit of the clone that ran the layout.
 
-`tmk_cwgt` is laid out as its two parts. `tmk_post` is laid out as
+`tmk_cwgt` is laid out as its three parts, `tmk_cwgt_census`,
+`tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as
 `tmk_post_lr`, which holds `tmk_post_delay`, `tmk_post_median` and the
 disparity instance of `tmk_post_plane`. The confidence instance differs only
 in its pixel width (`PixelBytes` 1 against 2). The parts of the left tile
@@ -240,11 +243,14 @@ takes a core utilization of 60% instead of the shared 40%. Its floorplan at
 only.
 
 Rows marked "not run" have no layout. After the flow's synthesis
-`tmk_cwgt_weight` has 61,601 cells and `tmk_lbuf` 52,931 with its 104 macros,
-both above the 40,000 cells that one run holds. No parameter brings them
-under it, because their logic is sized by the window sizes in `tmk_pkg`,
-which no top-level parameter sets, and at 1.8 GB plus 0.27 GB per thousand
-routed components their detailed routing would need about 18 GB and 16 GB.
+`tmk_lbuf` has 52,931 cells with its 104 macros, above the 40,000 cells that
+one run holds. No parameter brings it under that, because its logic is sized
+by the window sizes in `tmk_pkg`, which no top-level parameter sets, and at
+1.8 GB plus 0.27 GB per thousand routed components its detailed routing would
+need about 16 GB. The weight generator of `tmk_cwgt` had 61,601 cells after
+the flow's synthesis as one module, so it is split into `tmk_cwgt_vweight`
+and `tmk_cwgt_hweight`. The flow's synthesis has not been run on the two
+parts, and `make synth` maps them to 33,282 and 22,337 cells.
 The write-manager logic of `tmk_post` (AW selection, the order queue, the W
 beats, B responses and frame done) sits in `tmk_post` itself beside its parts,
 so it cannot be laid out apart from them, and `tmk_post` whole is above
@@ -294,12 +300,12 @@ touch the documents only.
   `tmk_tcache_miss`. No unit has used its two attempts. Still without a
   layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
   `tmk_tcache`, `tmk_post_median` and `tmk_post_plane`, all under 40,000
-  cells, and three pieces that no run can take as the RTL stands:
-  `tmk_cwgt_weight` (61,601 cells) and `tmk_lbuf` (52,931 cells with 104
+  cells, the two weight parts of `tmk_cwgt` (`tmk_cwgt_vweight` and
+  `tmk_cwgt_hweight`, 33,282 and 22,337 cells by `make synth`), and two pieces
+  that no run can take as the RTL stands: `tmk_lbuf` (52,931 cells with 104
   macros), which no parameter brings under 40,000 cells, and the write-manager
-  logic of `tmk_post`, which has no module of its own. Splitting
-  `tmk_cwgt_weight` into its vertical and horizontal weights and moving the
-  write manager of `tmk_post` into a module would make parts of them. The
+  logic of `tmk_post`, which has no module of its own. Moving the write
+  manager of `tmk_post` into a module would make a part of it. The
   layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
   of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
   lane index became a port, and has not been rerun. Under the load of this
