@@ -179,6 +179,7 @@ RTL of this tree unless the row says otherwise.
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
+| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`) | none | `make synth UNIT=<module>` |
 
 ### Layout
 
@@ -204,7 +205,8 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_cwgt_weight` | | | | | | | not run | |
+| `tmk_cwgt_vweight` | | | | | | | not run | |
+| `tmk_cwgt_hweight` | | | | | | | not run | |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
@@ -226,7 +228,8 @@ plane count and the plane indices of `tmk_post`, which only `tmk_post` and
 `tmk_post_write` read. A commit in the RTL column is the commit of the clone
 that ran the layout.
 
-`tmk_cwgt` is laid out as its two parts. `tmk_post` is laid out as
+`tmk_cwgt` is laid out as its three parts, `tmk_cwgt_census`,
+`tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as
 its parts `tmk_post_lr` (which holds `tmk_post_delay`), `tmk_post_median`, the
 disparity instance of `tmk_post_plane` and the write manager
 `tmk_post_write`. Outside these instances `tmk_post` holds only wires. The
@@ -245,11 +248,14 @@ takes a core utilization of 60% instead of the shared 40%. Its floorplan at
 only.
 
 Rows marked "not run" have no layout. After the flow's synthesis
-`tmk_cwgt_weight` has 61,601 cells and `tmk_lbuf` 52,931 with its 104 macros,
-both above the 40,000 cells that one run holds. No parameter brings them
-under it, because their logic is sized by the window sizes in `tmk_pkg`,
-which no top-level parameter sets, and at 1.8 GB plus 0.27 GB per thousand
-routed components their detailed routing would need about 18 GB and 16 GB.
+`tmk_lbuf` has 52,931 cells with its 104 macros, above the 40,000 cells that
+one run holds. No parameter brings it under that, because its logic is sized
+by the window sizes in `tmk_pkg`, which no top-level parameter sets, and at
+1.8 GB plus 0.27 GB per thousand routed components its detailed routing would
+need about 16 GB. The weight generator of `tmk_cwgt` had 61,601 cells after
+the flow's synthesis as one module, so it is split into `tmk_cwgt_vweight`
+and `tmk_cwgt_hweight`. The flow's synthesis has not been run on the two
+parts, and `make synth` maps them to 33,282 and 22,337 cells.
 `tmk_post` whole is above 40,000 cells (the disparity plane alone has 24,253
 after the flow's synthesis). `tmk_post_write` has 765 cells after `make synth
 UNIT=tmk_post_write` and has not been through the flow's synthesis. The other
@@ -298,11 +304,10 @@ touch the documents only.
   `tmk_tcache_miss`. No unit has used its two attempts. Still without a
   layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
   `tmk_tcache`, `tmk_post_median`, `tmk_post_plane` and `tmk_post_write`, all
-  under 40,000 cells, and two pieces that no run can take as the RTL stands:
-  `tmk_cwgt_weight` (61,601 cells) and `tmk_lbuf` (52,931 cells with 104
-  macros), which no parameter brings under 40,000 cells. Splitting
-  `tmk_cwgt_weight` into its vertical and horizontal weights would make parts
-  of it. The layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
+  under 40,000 cells, the two weight parts of `tmk_cwgt` (`tmk_cwgt_vweight` and
+  `tmk_cwgt_hweight`, 33,282 and 22,337 cells by `make synth`), and `tmk_lbuf`
+  (52,931 cells with 104 macros), which no parameter brings under 40,000
+  cells. The layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
   of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
   lane index became a port, and has not been rerun. Under the load of this
   machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
