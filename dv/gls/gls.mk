@@ -1,8 +1,6 @@
 # Gate-level checks of the synthesized tmk_top, outside CI:
 #   make netlist-x     Icarus, reset from an unknown state, control outputs known
-#   make netlist-test  the Verilator harness on the netlist, one top-level test
-#   make netlist-test-parts  the same harness with one group of netlist parts at
-#                      a time in the RTL of tmk_top
+#   make netlist-test  the Verilator harness on the whole netlist, top-level tests
 #
 # Both take the linked netlist of make synth. It is synthesized when missing,
 # and never rebuilt when the RTL changes, so run make synth after an RTL change.
@@ -10,6 +8,7 @@
 GLS_DIR := $(BUILD)/gls
 GLS_SYNTH_NETLIST := $(BUILD)/synth/tmk_top/netlist.v
 GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
+GLS_NETLIST_DEPENDENCY := $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST),$(wildcard $(GLS_NETLIST)))
 GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GLS_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 GLS_TIME := /usr/bin/time -v
@@ -22,8 +21,9 @@ GLS_TIME := /usr/bin/time -v
 # for every cell, so the whole netlist (GLS_X_UNKNOWN=) takes about 10 GB.
 GLS_X_UNKNOWN ?= tmk_[vh]agg_lane
 
-# Test of make netlist-test and its wall-clock limit in seconds
-GLS_TEST ?= path_16x16_d16
+# Tests of make netlist-test and their wall-clock limit in seconds. A second
+# run with other tests reuses the build.
+GLS_TESTS ?= path_16x16_d16
 GLS_WALL ?= 14400
 GLS_RUN_ARGS = --list dv/tests/list --features dv/tests/features.txt --known dv/tests/known_issues.txt \
   --jobs 1 --wall $(GLS_WALL)
@@ -41,24 +41,23 @@ gls_usage = $$(awk -F': ' '/Elapsed/ {print $$2}' $(1)), \
 $(GLS_SYNTH_NETLIST):
 	$(MAKE) --no-print-directory synth-netlist UNIT=tmk_top
 
-# Netlist copy with the top renamed, the tmk_top port shim and the macro
-# models, one for each target. The netlist and the parts left unknown are
-# recorded, so that a change of either prepares the copy again.
-$(GLS_X_DIR)/prep.done $(GLS_X_DIR)/netlist.path: GLS_PREP_UNKNOWN = $(GLS_X_UNKNOWN)
-$(GLS_TEST_DIR)/prep.done $(GLS_TEST_DIR)/netlist.path: GLS_PREP_UNKNOWN =
+# The netlist of each target and the parts left unknown are recorded, so that
+# a change of either prepares the netlist again
+$(GLS_X_DIR)/netlist.path: GLS_PREP_UNKNOWN = $(GLS_X_UNKNOWN)
+$(GLS_TEST_DIR)/netlist.path: GLS_PREP_UNKNOWN =
 
 $(GLS_X_DIR)/netlist.path $(GLS_TEST_DIR)/netlist.path: gls-force
 	@mkdir -p $(@D)
 	@echo "$(abspath $(GLS_NETLIST)) $(GLS_PREP_UNKNOWN)" | cmp -s - $@ \
 	  || echo "$(abspath $(GLS_NETLIST)) $(GLS_PREP_UNKNOWN)" > $@
 
-$(GLS_X_DIR)/prep.done $(GLS_TEST_DIR)/prep.done: %/prep.done: \
-  $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST),$(wildcard $(GLS_NETLIST))) \
-  %/netlist.path dv/gls/gls_prep.py
+# Netlist copy of make netlist-x with the top renamed, the tmk_top port shim
+# and the macro models
+$(GLS_X_DIR)/prep.done: $(GLS_NETLIST_DEPENDENCY) $(GLS_X_DIR)/netlist.path dv/gls/gls_prep.py
 	@rm -f $@
 	@[ -f "$(GLS_NETLIST)" ] || { echo "gls: FAIL $(GLS_NETLIST) missing"; exit 1; }
 	@[ -n "$(GLS_CELLS)" ] || { echo "gls: FAIL ASAP7 cell models missing under $(FLOW_HOME)"; exit 1; }
-	python3 dv/gls/gls_prep.py $(GLS_NETLIST) $* $(if $(GLS_PREP_UNKNOWN),'$(GLS_PREP_UNKNOWN)')
+	python3 dv/gls/gls_prep.py $(GLS_NETLIST) $(GLS_X_DIR) $(if $(GLS_X_UNKNOWN),'$(GLS_X_UNKNOWN)')
 	@touch $@
 
 # The cells written inline from their own models
@@ -100,137 +99,79 @@ $(GLS_DIR)/cells_liberty.v: dv/gls/gls_cells.tcl
 	@GLS_LIB_DIR=$(GLS_LIB_DIR) GLS_CELLS_OUT=$@ yosys -q -l $(@D)/cells_liberty.log -c dv/gls/gls_cells.tcl \
 	  > /dev/null 2>&1 || { tail -20 $(@D)/cells_liberty.log; echo "gls: FAIL cell models"; exit 1; }
 
-# The harness of make harness, built on the netlist. Every part module is
-# verilated on its own (--hierarchical, the parts carry hier_block), because
-# Verilator needs about 24 kB for every cell and the whole netlist at once
-# would take several times the memory of the machine. The first pass still
-# reads the whole netlist, and it went past 2.7 GB in under a minute.
+# The harness of make harness on the whole netlist. Verilator needs about
+# 21 kB for every cell, and its hierarchical mode, which parses the whole
+# netlist again for every block, went past 11 GB. So every part below the glue
+# of tmk_top is verilated on its own as a library (--lib-create), children
+# first, and serves all instances of its module. The glue and the harness are
+# then verilated against the libraries. Verilator and the C++ compile of each
+# run as two steps, so that their memory does not add up, and a step is
+# stopped when its process tree passes GLS_MEMORY gigabytes.
+GLS_MEMORY ?= 4
 GLS_BUILD_JOBS ?= 2
-GLS_VFLAGS := $(subst --build -j $(HARNESS_BUILD_JOBS) ,--build -j $(GLS_BUILD_JOBS) ,$(HARNESS_VFLAGS)) \
-  --hierarchical -Wno-style
-
-$(GLS_HARNESS_BIN): $(GLS_TEST_DIR)/prep.done $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(HARNESS_CPP) \
-  $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) rtl/tmk_pkg.sv dv/gls/gls.mk
-	@rm -f $@
-	@echo "netlist-test: building the harness on $(GLS_NETLIST)"
-	@$(GLS_TIME) -o $(GLS_TEST_DIR)/build.time nice -n 10 $(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_TEST_DIR)/obj \
-	  -o $(CURDIR)/$@ rtl/tmk_pkg.sv $(GLS_TEST_DIR)/tmk_top.v $(GLS_TEST_DIR)/netlist.v $(GLS_TEST_DIR)/fakeram.v \
-	  $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) \
-	  > $(GLS_TEST_DIR)/build.log 2>&1 \
-	  || { grep -E "%Error|error:" $(GLS_TEST_DIR)/build.log | head -20; tail -5 $(GLS_TEST_DIR)/build.log; \
-	    echo "netlist-test: FAIL harness build"; exit 1; }
-	@# A netlist port whose width differs from the struct that tmk_tb connects
-	@! grep "%Warning-WIDTH.*tmk_tb.sv.*port connection" $(GLS_TEST_DIR)/build.log \
-	  || { rm -f $@; echo "netlist-test: FAIL port width, see $(GLS_TEST_DIR)/build.log"; exit 1; }
-	@echo "netlist-test: build $(call gls_usage,$(GLS_TEST_DIR)/build.time)"
-
-netlist-test: $(GLS_HARNESS_BIN)
-	@$(GLS_TIME) -o $(GLS_TEST_DIR)/run.time $(GLS_HARNESS_BIN) $(GLS_RUN_ARGS) --logs $(GLS_TEST_DIR)/logs \
-	  --only $(GLS_TEST) | tee $(GLS_TEST_DIR)/run.log; \
-	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "netlist-test: FAIL $(GLS_TEST)"; exit 1; }
-	@grep -q "^top-level tests: 1 passed, 0 failed" $(GLS_TEST_DIR)/run.log \
-	  || { echo "netlist-test: FAIL $(GLS_TEST) did not pass"; exit 1; }
-	@echo "netlist-test: PASS $(GLS_TEST), run $(call gls_usage,$(GLS_TEST_DIR)/run.time)"
-
-# make netlist-test-parts runs the tests of GLS_PARTS_TESTS once for every
-# group of parts of the linked netlist, with that group in place of its RTL and
-# the rest of tmk_top in RTL. The groups are packed from the cell counts of the
-# parts, and each build is stopped when its process tree passes
-# GLS_PARTS_MEMORY gigabytes. Verilator took 0.53 GB for the RTL with 14,808
-# netlist cells and 1.10 GB with 41,690, about 21 kB a cell over 0.27 GB, so
-# 100,000 cells stay near 2.4 GB. A part that synthesis mapped once for several
-# instances (the lanes of tmk_vagg and tmk_hagg) runs at all of them.
-# make netlist-test-part GLS_PART=<n> runs group n alone.
-GLS_PARTS_DIR := $(GLS_DIR)/parts
-GLS_PARTS_GROUPS ?= $(GLS_PARTS_DIR)/groups.txt
-GLS_PARTS_CELLS ?= 100000
-GLS_PARTS_MEMORY ?= 3
-GLS_PART ?= 1
-# The test of make netlist-test leaves the left-right check, the median,
-# refinement and the mesh off and runs 16 levels only, so a second test with
-# every feature on runs on the same build.
-GLS_PARTS_TESTS ?= $(GLS_TEST) full_radial_random_census
+GLS_PARTS_DIR := $(GLS_TEST_DIR)/parts
+# The C++ is compiled without optimization (GLS_OPT), because the compile of
+# the parts takes longer than the run of a small test.
+GLS_OPT ?= -O0
+GLS_MAKEFLAGS := OPT_FAST=$(GLS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_OPT)
+GLS_LIBRARY_FLAGS := --cc --threads 1 --x-initial unique --x-assign unique -Wno-fatal -Wno-style \
+  -CFLAGS "-std=c++17 $(GLS_OPT)"
+GLS_FLAGS := $(subst -std=c++17 -O1 ,-std=c++17 $(GLS_OPT) , \
+  $(filter-out --build -j $(HARNESS_BUILD_JOBS),$(HARNESS_VFLAGS))) -Wno-style
 gls_comma := ,
 gls_space := $(subst ,, )
-GLS_PART_DIR = $(GLS_PARTS_DIR)/group$(GLS_PART)
-# Verilator and the C++ compile run as two steps, so that their memory does not
-# add up. The C++ is compiled without optimization (GLS_PARTS_OPT), because the
-# compile of a group takes far longer than its run of the small test.
-GLS_PARTS_OPT ?= -O0
-GLS_PARTS_FLAGS := $(subst -std=c++17 -O1 ,-std=c++17 $(GLS_PARTS_OPT) , \
-  $(filter-out --build -j $(HARNESS_BUILD_JOBS),$(HARNESS_VFLAGS))) -Wno-style
-GLS_PARTS_MAKEFLAGS := OPT_FAST=$(GLS_PARTS_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_PARTS_OPT)
-# A part that synthesis mapped once for several instances is verilated once as
-# a library, because Verilator would schedule each of its instances on its own.
-# The hierarchical mode of Verilator does the same, but its first pass stays
-# resident with the whole group parsed and took 1.8 GB for one vertical lane.
-GLS_LIBRARY_FLAGS := --cc --threads 1 --x-initial unique --x-assign unique -Wno-fatal -Wno-style \
-  -CFLAGS "-std=c++17 $(GLS_PARTS_OPT)"
 
-.PHONY: netlist-test-parts netlist-test-part
-
-$(GLS_PARTS_DIR)/groups.txt: $(if $(filter $(GLS_SYNTH_NETLIST),$(GLS_NETLIST)),$(GLS_NETLIST)) \
-  dv/gls/gls_parts.py dv/gls/gls.mk
-	@mkdir -p $(@D)
-	@[ -f "$(GLS_NETLIST)" ] || { echo "netlist-test-parts: FAIL $(GLS_NETLIST) missing"; exit 1; }
-	@python3 dv/gls/gls_parts.py plan $(GLS_NETLIST) $(GLS_PARTS_CELLS) $@.tmp > $(@D)/plan.log \
-	  || { cat $(@D)/plan.log; exit 1; }
-	@mv $@.tmp $@
-	@cat $(@D)/plan.log
-
-# One group: sources, Verilator, C++ compile, the test, then the check that
-# every shim sat at the instance it was made for
-netlist-test-part: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
-	@rm -rf $(GLS_PART_DIR)
-	@python3 dv/gls/gls_parts.py prep $(GLS_NETLIST) $(GLS_PARTS_GROUPS) $(GLS_PART) $(GLS_PART_DIR)
-	@while read library; do dir=$(GLS_PART_DIR)/$$library; \
-	  python3 dv/gls/gls_parts.py run $$dir.usage $(GLS_PARTS_MEMORY) -- nice -n 10 $(VERILATOR) $(GLS_LIBRARY_FLAGS) \
-	    --lib-create $$library --top-module $$library --Mdir $$dir $$dir.v $(GLS_PART_DIR)/fakeram.v \
-	    $(GLS_DIR)/cells_liberty.v > $$dir.log 2>&1 \
-	  && python3 dv/gls/gls_parts.py run $$dir.compile.usage $(GLS_PARTS_MEMORY) -- nice -n 10 $(MAKE) \
-	    --no-print-directory -C $$dir -f V$$library.mk -j $(GLS_BUILD_JOBS) $(GLS_PARTS_MAKEFLAGS) >> $$dir.log 2>&1 \
+$(GLS_HARNESS_BIN): $(GLS_NETLIST_DEPENDENCY) $(GLS_TEST_DIR)/netlist.path $(GLS_DIR)/cells_liberty.v \
+  dv/gls/gls_parts.py dv/gls/gls_prep.py $(HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) \
+  rtl/tmk_pkg.sv dv/gls/gls.mk
+	@rm -rf $@ $(GLS_PARTS_DIR) $(GLS_TEST_DIR)/obj $(GLS_TEST_DIR)/build.txt
+	@[ -f "$(GLS_NETLIST)" ] || { echo "netlist-test: FAIL $(GLS_NETLIST) missing"; exit 1; }
+	@date +%s > $(GLS_TEST_DIR)/build.start
+	@python3 dv/gls/gls_parts.py prep $(GLS_NETLIST) $(GLS_PARTS_DIR) | tee $(GLS_TEST_DIR)/build.txt; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || exit 1
+	@while read library; do dir=$(GLS_PARTS_DIR)/$$library; \
+	  python3 dv/gls/gls_parts.py run $$dir.usage $(GLS_MEMORY) -- nice -n 10 $(VERILATOR) $(GLS_LIBRARY_FLAGS) \
+	    --lib-create $$library --top-module $$library --Mdir $$dir -f $$dir.f $(GLS_DIR)/cells_liberty.v \
+	    > $$dir.log 2>&1 \
+	  && python3 dv/gls/gls_parts.py run $$dir.compile.usage $(GLS_MEMORY) -- nice -n 10 $(MAKE) \
+	    --no-print-directory -C $$dir -f V$$library.mk -j $(GLS_BUILD_JOBS) $(GLS_MAKEFLAGS) >> $$dir.log 2>&1 \
 	  || { grep -E "%Error|error|gls-parts" $$dir.log | head -20; \
-	    echo "netlist-test-part: FAIL group $(GLS_PART) library $$library, $$(cat $$dir.usage $$dir.compile.usage 2>/dev/null)"; exit 1; }; \
-	  echo "netlist-test-part: library $$library, Verilator $$(cut -d' ' -f1-8 $$dir.usage)," \
-	    "C++ $$(cut -d' ' -f1-8 $$dir.compile.usage)"; \
-	done < $(GLS_PART_DIR)/libraries.txt
-	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/verilate.usage $(GLS_PARTS_MEMORY) -- \
-	  nice -n 10 $(VERILATOR) $(GLS_PARTS_FLAGS) --Mdir $(GLS_PART_DIR)/obj -o $(CURDIR)/$(GLS_PART_DIR)/tmk_harness \
-	  -f $(GLS_PART_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
-	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_PART_DIR)/verilate.log 2>&1 \
-	  || { grep -E "%Error|gls-parts" $(GLS_PART_DIR)/verilate.log | head -20; \
-	    echo "netlist-test-part: FAIL group $(GLS_PART) Verilator, $$(cat $(GLS_PART_DIR)/verilate.usage)"; exit 1; }
-	@python3 dv/gls/gls_parts.py run $(GLS_PART_DIR)/compile.usage $(GLS_PARTS_MEMORY) -- \
-	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_PART_DIR)/obj -f Vtmk_tb.mk -j $(GLS_BUILD_JOBS) \
-	  $(GLS_PARTS_MAKEFLAGS) > $(GLS_PART_DIR)/compile.log 2>&1 \
-	  || { grep -E "error" $(GLS_PART_DIR)/compile.log | head -20; \
-	    echo "netlist-test-part: FAIL group $(GLS_PART) C++ compile, $$(cat $(GLS_PART_DIR)/compile.usage)"; exit 1; }
-	@$(GLS_TIME) -o $(GLS_PART_DIR)/run.time nice -n 10 $(GLS_PART_DIR)/tmk_harness $(GLS_RUN_ARGS) \
-	  --logs $(GLS_PART_DIR)/logs --only $(subst $(gls_space),$(gls_comma),$(strip $(GLS_PARTS_TESTS))) \
-	  > $(GLS_PART_DIR)/run.log 2>&1; \
-	  status=$$?; cat $(GLS_PART_DIR)/run.log; [ $$status -eq 0 ] \
-	  && grep -q "^top-level tests: $(words $(GLS_PARTS_TESTS)) passed, 0 failed" $(GLS_PART_DIR)/run.log \
-	  || { echo "netlist-test-part: FAIL group $(GLS_PART) $(GLS_PARTS_TESTS)," \
-	    "Verilator $$(cut -d' ' -f1-8 $(GLS_PART_DIR)/verilate.usage), C++ $$(cut -d' ' -f1-8 $(GLS_PART_DIR)/compile.usage)"; \
-	    exit 1; }
-	@python3 dv/gls/gls_parts.py check $(GLS_PART_DIR) $(GLS_PART_DIR)/logs/$(firstword $(GLS_PARTS_TESTS)).log
-	@echo "netlist-test-part: PASS group $(GLS_PART) $(GLS_PARTS_TESTS), $$(cut -d' ' -f1 $(GLS_PART_DIR)/group.txt) cells," \
-	  "Verilator $$(cut -d' ' -f1-8 $(GLS_PART_DIR)/verilate.usage), C++ $$(cut -d' ' -f1-8 $(GLS_PART_DIR)/compile.usage)"
+	    echo "netlist-test: FAIL library $$library, $$(cat $$dir.usage $$dir.compile.usage 2>/dev/null)"; exit 1; }; \
+	  echo "netlist-test: library $$library, Verilator $$(cut -d' ' -f1-8 $$dir.usage)," \
+	    "C++ $$(cut -d' ' -f1-8 $$dir.compile.usage)" | tee -a $(GLS_TEST_DIR)/build.txt; \
+	done < $(GLS_PARTS_DIR)/libraries.txt
+	@python3 dv/gls/gls_parts.py run $(GLS_TEST_DIR)/verilate.usage $(GLS_MEMORY) -- \
+	  nice -n 10 $(VERILATOR) $(GLS_FLAGS) --Mdir $(GLS_TEST_DIR)/obj -o $(CURDIR)/$@ \
+	  rtl/tmk_pkg.sv -f $(GLS_PARTS_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
+	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_TEST_DIR)/verilate.log 2>&1 \
+	  || { grep -E "%Error|gls-parts" $(GLS_TEST_DIR)/verilate.log | head -20; \
+	    echo "netlist-test: FAIL Verilator, $$(cat $(GLS_TEST_DIR)/verilate.usage)"; exit 1; }
+	@# A netlist port whose width differs from the struct that tmk_tb connects
+	@! grep "%Warning-WIDTH.*tmk_tb.sv.*port connection" $(GLS_TEST_DIR)/verilate.log \
+	  || { echo "netlist-test: FAIL port width, see $(GLS_TEST_DIR)/verilate.log"; exit 1; }
+	@# Every design module must come from the netlist. Verilator would find a
+	@# missing one in rtl/ (-Irtl), so the files that each build read are checked.
+	@cat $(GLS_PARTS_DIR)/*/V*__verFiles.dat $(GLS_TEST_DIR)/obj/Vtmk_tb__verFiles.dat > $(GLS_TEST_DIR)/read.txt
+	@[ $$(grep -c "^C " $(GLS_TEST_DIR)/read.txt) -eq $$(( $$(wc -l < $(GLS_PARTS_DIR)/libraries.txt) + 1 )) ] \
+	  || { echo "netlist-test: FAIL source lists of the builds missing, see $(GLS_TEST_DIR)/read.txt"; exit 1; }
+	@! grep "^S .*rtl/" $(GLS_TEST_DIR)/read.txt | grep -v '"rtl/tmk_pkg.sv"$$' \
+	  || { echo "netlist-test: FAIL RTL of the design read"; exit 1; }
+	@python3 dv/gls/gls_parts.py run $(GLS_TEST_DIR)/compile.usage $(GLS_MEMORY) -- \
+	  nice -n 10 $(MAKE) --no-print-directory -C $(GLS_TEST_DIR)/obj -f Vtmk_tb.mk -j $(GLS_BUILD_JOBS) \
+	  $(GLS_MAKEFLAGS) > $(GLS_TEST_DIR)/compile.log 2>&1 \
+	  || { grep -E "error" $(GLS_TEST_DIR)/compile.log | head -20; \
+	    echo "netlist-test: FAIL C++ compile, $$(cat $(GLS_TEST_DIR)/compile.usage)"; exit 1; }
+	@echo "netlist-test: harness, Verilator $$(cut -d' ' -f1-8 $(GLS_TEST_DIR)/verilate.usage)," \
+	  "C++ $$(cut -d' ' -f1-8 $(GLS_TEST_DIR)/compile.usage)" | tee -a $(GLS_TEST_DIR)/build.txt
+	@echo "netlist-test: build $$(( $$(date +%s) - $$(cat $(GLS_TEST_DIR)/build.start) )) s wall" \
+	  | tee -a $(GLS_TEST_DIR)/build.txt
 
-# Every group in turn. A group that fails or cannot run fails the target, after
-# the rest have run.
-netlist-test-parts: $(GLS_PARTS_GROUPS) $(GLS_DIR)/cells_liberty.v
-	@rm -f $(GLS_PARTS_DIR)/summary.txt
-	@count=$$(grep -c . $(GLS_PARTS_GROUPS)); failed=0; \
-	  for part in $$(seq 1 $$count); do \
-	    $(MAKE) --no-print-directory netlist-test-part GLS_PART=$$part > $(GLS_PARTS_DIR)/group$$part.log 2>&1; \
-	    status=$$?; \
-	    result=$$(grep -E "^netlist-test-part: (PASS|FAIL)" $(GLS_PARTS_DIR)/group$$part.log | tail -1); \
-	    [ $$status -eq 0 ] && echo "$$result" | grep -q PASS || { failed=$$((failed + 1)); \
-	      echo "$$result" | grep -q FAIL \
-	        || result="netlist-test-part: FAIL group $$part, see $(GLS_PARTS_DIR)/group$$part.log"; }; \
-	    echo "$$result: $$(cut -d' ' -f2- $(GLS_PARTS_DIR)/group$$part/group.txt 2>/dev/null || sed -n $${part}p $(GLS_PARTS_GROUPS))" \
-	      | tee -a $(GLS_PARTS_DIR)/summary.txt; \
-	  done; \
-	  [ $$failed -eq 0 ] || { echo "netlist-test-parts: FAIL $$failed of $$count groups"; exit 1; }; \
-	  echo "netlist-test-parts: PASS $$count groups"
+netlist-test: $(GLS_HARNESS_BIN)
+	@rm -rf $(GLS_TEST_DIR)/logs $(GLS_TEST_DIR)/run.log
+	@$(GLS_TIME) -o $(GLS_TEST_DIR)/run.time nice -n 10 $(GLS_HARNESS_BIN) $(GLS_RUN_ARGS) \
+	  --logs $(GLS_TEST_DIR)/logs --only $(subst $(gls_space),$(gls_comma),$(strip $(GLS_TESTS))) \
+	  > $(GLS_TEST_DIR)/run.log 2>&1; \
+	  status=$$?; cat $(GLS_TEST_DIR)/run.log; [ $$status -eq 0 ] \
+	  && grep -q "^top-level tests: $(words $(GLS_TESTS)) passed, 0 failed" $(GLS_TEST_DIR)/run.log \
+	  || { echo "netlist-test: FAIL $(GLS_TESTS)"; exit 1; }
+	@echo "netlist-test: PASS $(GLS_TESTS), run $(call gls_usage,$(GLS_TEST_DIR)/run.time)"

@@ -76,10 +76,6 @@ def copy_netlist(source, target, stub):
                 copy_header(line, reader, writer)
                 stub_lines = []
                 continue
-            elif line.startswith("module "):
-                # Each part is verilated on its own under --hierarchical
-                copy_header(line, reader, writer)
-                line = "/*verilator hier_block*/\n"
             elif in_top:
                 match = PORT_PATTERN.match(line)
                 if match:
