@@ -14,9 +14,8 @@ an SoC places it.
 
 Version 1.0 contains every unit at its final microarchitecture, and its ``ID``
 register reads 0x544D4B10. These notes describe a release candidate, because
-three sign-off checks are not met yet: the accuracy target, the layout of
-``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post``, and a top-level
-test of the whole synthesized netlist.
+two sign-off checks are not met yet: the accuracy target and the layout of
+``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post``.
 
 Tested configurations
 =====================
@@ -146,9 +145,9 @@ names an earlier one.
      - ``make netlist-x``
    * - Synthesized netlist in one top-level test
      - pass
-     - not run as a whole, two tests pass in seven groups that hold all 16
-       distinct parts
-     - ``make netlist-test-part``
+     - ``path_16x16_d16`` and ``full_radial_random_census`` pass on the whole
+       netlist
+     - ``make netlist-test``
 
 Known issues
 ============
@@ -164,9 +163,8 @@ The README's known issues give the reason and the figures of each line below.
   parameter shrinks them, so the whole-block layout area is not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
-* The synthesized netlist has not run a top-level test as a whole, because its
-  Verilator build did not fit beside the layout runs. Groups of its parts in
-  the RTL of ``tmk_top`` cover every distinct part.
+* The top-level test of the netlist runs in Verilator, with no X propagation
+  and no timing, and a mismatch in it is not traced to one part.
 * The reset check of the netlist leaves the aggregation lanes unknown and
   tries one idle input pattern.
 * A frame start relies on an empty read path, which the read-request skids

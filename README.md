@@ -11,11 +11,9 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues in one page. The tree is a
-release candidate, because three sign-off checks are not met yet: the accuracy
-target, the layout of `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt` and `tmk_post`,
-which is finished for some of their parts only, and a top-level test of the
-whole synthesized netlist, which has run only in groups of its parts (see the
-known issues).
+release candidate, because two sign-off checks are not met yet: the accuracy
+target, and the layout of `tmk_tcache`, `tmk_lbuf`, `tmk_cwgt` and `tmk_post`,
+which is finished for some of their parts only (see the known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -113,14 +111,14 @@ which the reset value of `UNIQUENESS` was chosen, `make synth`
 synthesizes and times the whole design (or one unit with `UNIT=<module>`),
 `make pnr PNR_UNIT=<module>` takes one unit through the OpenROAD flow on ASAP7
 with the shared configuration and constraints in `syn/pnr/`, and `make
-netlist-x`, `make netlist-test` and `make netlist-test-parts` run the linked
-netlist of `make synth`. The first resets it from an unknown state in Icarus
-with the ASAP7 cell models and checks that every control output is known. The
-second runs one top-level test of the harness on it against the reference
-model. The third runs two top-level tests with one group of netlist parts at a
-time in place of their RTL and the rest of `tmk_top` in RTL, for every group
-(`make netlist-test-part GLS_PART=<n>` runs one). None of these is part of
-CI.
+netlist-x` and `make netlist-test` run the linked netlist of `make synth`. The
+first resets it from an unknown state in Icarus with the ASAP7 cell models and
+checks that every control output is known. The second runs top-level tests of
+the harness on the whole netlist against the reference model, `path_16x16_d16`
+unless `GLS_TESTS` names others. Verilator builds each distinct part module of
+the netlist once as a library, and then the glue of `tmk_top` and the harness
+against those libraries, so that no RTL of the design but its package is in
+the build. Neither target is part of CI.
 
 `make synth` maps `tmk_top` at the shipping configuration with the RAM macros
 of the wrapper in 16 separate Yosys runs, one for the glue of `tmk_top`, one
@@ -174,8 +172,7 @@ RTL of this tree unless the row says otherwise.
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,726 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
 | Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 9 min 44 s and 3.27 GB, vvp 1 min 14 s | every control output known | `make netlist-x` |
-| `path_16x16_d16` on the synthesized netlist | not run: the Verilator build passed 14 GB within 200 s with two jobs, and with one job reached 11.3 GB after 17 minutes with more than two hours to go, beside the layout runs | pass | `make netlist-test` |
-| `path_16x16_d16` and `full_radial_random_census` with one group of netlist parts at a time in the RTL of `tmk_top` | pass in all seven groups, which hold all 16 distinct parts: `tmk_sel` with `tmk_rd`; the left `tmk_tcache` with the shared horizontal lane (16 instances); the right `tmk_tcache` with `tmk_hagg` and `tmk_vagg`; `tmk_cwgt` with `tmk_mesh`; `tmk_post` with the shared vertical lane (16 instances); the glue of `tmk_top` with `tmk_lbuf`, `tmk_regs` and `tmk_remap`; the weight lane of `tmk_hagg`. Each build at most 2.33 GB and each group 4 to 13 minutes | pass | `make netlist-test-part GLS_PART=<n>` (groups of `make netlist-test-parts`) |
+| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass | pass | `make netlist-test` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 
@@ -320,33 +317,22 @@ touch the documents only.
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
   resizes no gate. The worst paths are one-cycle paths from the shadow
   configuration flops of `tmk_regs`.
-- The synthesized netlist has not run a top-level test as a whole. With the
-  sixteen lanes of each pass now one module, the linked netlist holds 574,614
-  distinct cells, but `make netlist-test` still did not fit beside the layout
-  runs of this machine: the first pass of its Verilator build took 7.9 GB and
-  stays resident, every hierarchical block build parses the whole netlist again
-  (3.8 GB for `tmk_cwgt`), two build jobs passed 14 GB within 200 s, and one
-  job, at 11.3 GB after 17 minutes, was stopped with more than two hours left
-  by its own estimate. So `make netlist-test-parts` stays. It runs two
-  top-level tests with one group of parts at a time in place of its RTL, and a
-  part that synthesis maps once for sixteen instances is verilated once as a
-  library and used at all of them. All 16 distinct parts passed in seven
-  groups, each build under 2.4 GB, but the groups ran one by one through
-  `make netlist-test-part`, not through one `make netlist-test-parts`. A group
-  shows that its parts match the RTL at their ports in those tests, not that
-  the parts work together, except inside one group, and the glue's nets ran
-  only with every unit in RTL. Verilator gives no X propagation and no timing,
-  the cell models come from the Liberty functions, and the instance
-  parameters of the shims are a table in `dv/gls/gls_parts.py` that must
-  follow the RTL. `make netlist-x` leaves the aggregation lanes
-  (about 1 million cells) unknown instead of simulating them, because Icarus
-  needs about 6.5 kB a cell. The pass holds for the whole netlist only as far
-  as an unknown input never makes a gate or flop output of the cell models
-  known, which was read from their tables, not proved. It tries one idle input
-  pattern and 200 cycles after reset. The macro models are generated copies
-  that write a whole word (the platform models OR it into the old word), drop
-  a specify block that Icarus rejects, and for four shapes come from the
-  256x32 model.
+- `make netlist-test` runs the whole netlist in Verilator, which gives no X
+  propagation and no timing, with cell models written from the Liberty
+  functions. Each part module runs as a Verilator library behind the wrapper
+  that Verilator generates for it, which evaluates the part through DPI calls
+  on every change of its inputs and on every edge of its clock and reset. The
+  default test leaves the left-right check, the median, refinement and the mesh
+  off, so a second run names `full_radial_random_census` in `GLS_TESTS`. A
+  mismatch on the whole netlist is not traced to one part. `make netlist-x`
+  leaves the aggregation lanes (about 1 million cells) unknown instead of
+  simulating them, because Icarus needs about 6.5 kB a cell. The pass holds for
+  the whole netlist only as far as an unknown input never makes a gate or flop
+  output of the cell models known, which was read from their tables, not
+  proved. It tries one idle input pattern and 200 cycles after reset. The macro
+  models are generated copies that write a whole word (the platform models OR
+  it into the old word), drop a specify block that Icarus rejects, and for four
+  shapes come from the 256x32 model.
 - The port step of `make synth` lists a path once for each unit it passes, so
   the 2,301 paths found before the skid buffers count some paths more than
   once. Its search stops at 2,000 paths for one pair of unit pins
