@@ -300,6 +300,49 @@ package tmk_pkg;
   } tmk_rect_px_t;
 
   // ---------------------------------------------------------------------------
+  // Tile cache stages (tmk_tcache_tag, tmk_tcache_miss, tmk_tcache_data)
+  // ---------------------------------------------------------------------------
+
+  // Line geometry of the shipping cache, asserted in tmk_tcache
+  localparam int unsigned CacheBanks = 4;
+  localparam int unsigned CacheLines = TmkDefaultCfg.CacheBytes / TmkDefaultCfg.LineBytes;
+  localparam int unsigned CacheSetsPerBank = CacheLines / (CacheBanks * TmkDefaultCfg.CacheWays);
+  localparam int unsigned CacheSetWidth = $clog2(CacheSetsPerBank);
+  localparam int unsigned CacheWayWidth = $clog2(TmkDefaultCfg.CacheWays);
+  localparam int unsigned CacheLineWidth = $clog2(CacheLines);
+  localparam int unsigned CacheOffsetWidth = $clog2(TmkDefaultCfg.LineBytes);
+  localparam int unsigned CacheColWidth = CoordWidth + 1 - CacheOffsetWidth;
+
+  typedef struct packed {
+    logic                     used;
+    logic [CacheSetWidth-1:0] set;
+    logic [CacheWayWidth-1:0] way;
+  } tmk_tcache_line_ref_t;
+
+  // One sample between the stages, lines indexed by bank {row parity, column parity}
+  typedef struct packed {
+    tmk_tcache_line_ref_t [CacheBanks-1:0] line;
+    logic                                  row0_odd;
+    logic                                  row1_odd;
+    logic                                  col0_odd;
+    logic                                  col1_odd;
+    logic [CacheOffsetWidth-1:0]           offset0;
+    logic [CacheOffsetWidth-1:0]           offset1;
+    logic                                  chroma;
+    logic [FracWidth-1:0]                  frac_x;
+    logic [FracWidth-1:0]                  frac_y;
+    logic                                  outside;
+  } tmk_tcache_entry_t;
+
+  // One line fill request, line index {bank, set, way}
+  typedef struct packed {
+    logic [CacheLineWidth-1:0] line;
+    logic                      plane;
+    coord_t                    row;
+    logic [CacheColWidth-1:0]  col;
+  } tmk_tcache_miss_t;
+
+  // ---------------------------------------------------------------------------
   // Line buffers and census (tmk_lbuf <-> tmk_cwgt)
   // ---------------------------------------------------------------------------
 

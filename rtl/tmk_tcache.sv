@@ -38,67 +38,38 @@ module tmk_tcache
   localparam int unsigned WayWidth = $clog2(Ways);
   localparam int unsigned LineWidth = $clog2(Lines);
   localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes);
-  localparam int unsigned ColWidth = CoordWidth + 1 - OffsetWidth;
   localparam int unsigned InputDepth = 2;
   localparam int unsigned MissQueueDepth = 4;
 
-  typedef struct packed {
-    logic                used;
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-  } line_ref_t;
+  logic                                                       flush;
 
-  // One sample between the stages, lines indexed by bank {row parity, column parity}
-  typedef struct packed {
-    line_ref_t [Banks-1:0]  line;
-    logic                   row0_odd;
-    logic                   row1_odd;
-    logic                   col0_odd;
-    logic                   col1_odd;
-    logic [OffsetWidth-1:0] offset0;
-    logic [OffsetWidth-1:0] offset1;
-    logic                   chroma;
-    logic [FracWidth-1:0]   frac_x;
-    logic [FracWidth-1:0]   frac_y;
-    logic                   outside;
-  } entry_t;
+  tmk_sample_t                                                input_sample;
+  logic                                                       input_valid;
+  logic                                                       input_full;
+  logic                                                       input_pop;
 
-  typedef struct packed {
-    logic [LineWidth-1:0] line;
-    logic                 plane;
-    coord_t               row;
-    logic [ColWidth-1:0]  col;
-  } miss_t;
+  tmk_tcache_entry_t                                          tag_entry;
+  logic                                                       tag_entry_push;
+  tmk_tcache_miss_t  [               Banks-1:0]               tag_miss;
+  logic              [               Banks-1:0]               tag_miss_push;
+  logic              [               Banks-1:0]               miss_full;
 
-  logic                                                 flush;
+  tmk_tcache_entry_t                                          fifo_entry;
+  logic                                                       fifo_valid;
+  logic                                                       fifo_full;
+  logic                                                       fifo_pop;
 
-  tmk_sample_t                                          input_sample;
-  logic                                                 input_valid;
-  logic                                                 input_full;
-  logic                                                 input_pop;
-
-  entry_t                                               tag_entry;
-  logic                                                 tag_entry_push;
-  miss_t       [               Banks-1:0]               tag_miss;
-  logic        [               Banks-1:0]               tag_miss_push;
-  logic        [               Banks-1:0]               miss_full;
-
-  entry_t                                               fifo_entry;
-  logic                                                 fifo_valid;
-  logic                                                 fifo_full;
-  logic                                                 fifo_pop;
-
-  logic        [               Lines-1:0]               filled;
-  logic        [               Banks-1:0]               release_valid;
-  logic        [               Banks-1:0][SetWidth-1:0] release_set;
-  logic        [               Banks-1:0][WayWidth-1:0] release_way;
-  logic                                                 fill_done;
-  logic        [           LineWidth-1:0]               fill_line;
+  logic              [               Lines-1:0]               filled;
+  logic              [               Banks-1:0]               release_valid;
+  logic              [               Banks-1:0][SetWidth-1:0] release_set;
+  logic              [               Banks-1:0][WayWidth-1:0] release_way;
+  logic                                                       fill_done;
+  logic              [           LineWidth-1:0]               fill_line;
 
   // Occupancy of these two FIFOs is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(InputDepth+1)-1:0]               input_count;
-  logic        [ $clog2(FifoDepth+1)-1:0]               fifo_count;
+  logic              [$clog2(InputDepth+1)-1:0]               input_count;
+  logic              [ $clog2(FifoDepth+1)-1:0]               fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign flush = frame_start_i || frame_abort_i;
@@ -126,8 +97,8 @@ module tmk_tcache
       .Cfg      (Cfg),
       .Right    (Right),
       .FifoDepth(FifoDepth),
-      .entry_t  (entry_t),
-      .miss_t   (miss_t)
+      .entry_t  (tmk_tcache_entry_t),
+      .miss_t   (tmk_tcache_miss_t)
   ) u_tag (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -153,7 +124,7 @@ module tmk_tcache
       .Cfg       (Cfg),
       .Right     (Right),
       .QueueDepth(MissQueueDepth),
-      .miss_t    (miss_t)
+      .miss_t    (tmk_tcache_miss_t)
   ) u_miss (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -170,7 +141,7 @@ module tmk_tcache
   // Samples in order between the stages
   tmk_fifo #(
       .Depth  (FifoDepth),
-      .entry_t(entry_t)
+      .entry_t(tmk_tcache_entry_t)
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -186,7 +157,7 @@ module tmk_tcache
 
   tmk_tcache_data #(
       .Cfg    (Cfg),
-      .entry_t(entry_t)
+      .entry_t(tmk_tcache_entry_t)
   ) u_data (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -208,6 +179,11 @@ module tmk_tcache
   );
 
   // Assertions
+  if (Banks != CacheBanks || Lines != CacheLines || SetWidth != CacheSetWidth ||
+      WayWidth != CacheWayWidth || OffsetWidth != CacheOffsetWidth) begin : gen_config_check
+    $error("tmk_tcache: cache geometry does not match the package stage types");
+  end
+
 `ifndef SYNTHESIS
   // Sample and quad handshakes
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,7 +9,7 @@ module tmk_tcache_data
   import tmk_pkg::*;
 #(
     parameter  tmk_cfg_t    Cfg         = TmkDefaultCfg,
-    parameter  type         entry_t     = logic,
+    parameter  type         entry_t     = tmk_tcache_entry_t,
     localparam int unsigned Banks       = 4,
     localparam int unsigned Lines       = Cfg.CacheBytes / Cfg.LineBytes,
     localparam int unsigned Ways        = Cfg.CacheWays,

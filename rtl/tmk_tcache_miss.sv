@@ -10,7 +10,7 @@ module tmk_tcache_miss
     parameter  tmk_cfg_t    Cfg        = TmkDefaultCfg,
     parameter  logic        Right      = 1'b0,
     parameter  int unsigned QueueDepth = 4,
-    parameter  type         miss_t     = logic,
+    parameter  type         miss_t     = tmk_tcache_miss_t,
     localparam int unsigned Banks      = 4
 ) (
     input  logic                       clk_i,
