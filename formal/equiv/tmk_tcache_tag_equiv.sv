@@ -10,9 +10,7 @@ module tmk_tcache_tag_equiv
     localparam int unsigned SetsPerBank = Lines / (Banks * Ways),
     localparam int unsigned SetWidth    = $clog2(SetsPerBank),
     localparam int unsigned WayWidth    = $clog2(Ways),
-    localparam int unsigned LineWidth   = $clog2(Lines),
-    localparam int unsigned OffsetWidth = $clog2(TmkDefaultCfg.LineBytes),
-    localparam int unsigned ColWidth    = CoordWidth + 1 - OffsetWidth
+    localparam int unsigned LineWidth   = $clog2(Lines)
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
@@ -36,41 +34,16 @@ module tmk_tcache_tag_equiv
 
   localparam tmk_cfg_t Cfg = equiv_cfg();
 
-  // The entry and miss types of tmk_tcache
+  // The stage types are the package ones, sized for the shipping 16 KB. In a
+  // smaller cache their set and line fields are wider than the stage drives,
+  // and both copies zero-extend into them alike.
   typedef struct packed {
-    logic                used;
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-  } line_ref_t;
-
-  typedef struct packed {
-    line_ref_t [Banks-1:0]  line;
-    logic                   row0_odd;
-    logic                   row1_odd;
-    logic                   col0_odd;
-    logic                   col1_odd;
-    logic [OffsetWidth-1:0] offset0;
-    logic [OffsetWidth-1:0] offset1;
-    logic                   chroma;
-    logic [FracWidth-1:0]   frac_x;
-    logic [FracWidth-1:0]   frac_y;
-    logic                   outside;
-  } entry_t;
-
-  typedef struct packed {
-    logic [LineWidth-1:0] line;
-    logic                 plane;
-    coord_t               row;
-    logic [ColWidth-1:0]  col;
-  } miss_t;
-
-  typedef struct packed {
-    logic              sample_pop;
-    entry_t            entry;
-    logic              entry_push;
-    miss_t [Banks-1:0] miss;
-    logic [Banks-1:0]  miss_push;
-    logic [Lines-1:0]  filled;
+    logic                         sample_pop;
+    tmk_tcache_entry_t            entry;
+    logic                         entry_push;
+    tmk_tcache_miss_t [Banks-1:0] miss;
+    logic [Banks-1:0]             miss_push;
+    logic [Lines-1:0]             filled;
   } outputs_t;
 
   outputs_t original;
@@ -80,8 +53,8 @@ module tmk_tcache_tag_equiv
       .Cfg      (Cfg),
       .Right    (1'b0),
       .FifoDepth(Cfg.LeftFifoDepth),
-      .entry_t  (entry_t),
-      .miss_t   (miss_t)
+      .entry_t  (tmk_tcache_entry_t),
+      .miss_t   (tmk_tcache_miss_t)
   ) u_original (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -107,8 +80,8 @@ module tmk_tcache_tag_equiv
       .Cfg      (Cfg),
       .Right    (1'b0),
       .FifoDepth(Cfg.LeftFifoDepth),
-      .entry_t  (entry_t),
-      .miss_t   (miss_t)
+      .entry_t  (tmk_tcache_entry_t),
+      .miss_t   (tmk_tcache_miss_t)
   ) u_mutant (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
