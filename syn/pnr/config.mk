@@ -49,12 +49,18 @@ ifeq ($(UNIT),tmk_post_median)
 export VERILOG_TOP_PARAMS = FifoDepth 6
 endif
 
-# The parts of tmk_tcache take stage types that tmk_tcache derives from Cfg,
-# which VERILOG_TOP_PARAMS cannot set. Each is laid out under a wrapper in
-# this folder that gives it the same types as the left tile cache. The
-# wrappers are in no RTL file list.
-ifneq ($(filter tmk_tcache_%_layout,$(UNIT)),)
-export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/tmk_tcache_layout_pkg.sv $(TMK_ROOT)/syn/pnr/$(UNIT).sv
+# The parts of tmk_tcache with the depths that the left tile cache gives them.
+# Their stage types default to the package types. The two sample FIFOs have
+# no module of their own, so they are laid out under a wrapper in this
+# folder, which is in no RTL file list.
+ifeq ($(UNIT),tmk_tcache_tag)
+export VERILOG_TOP_PARAMS = FifoDepth 64
+endif
+ifeq ($(UNIT),tmk_tcache_miss)
+export VERILOG_TOP_PARAMS = QueueDepth 4
+endif
+ifeq ($(UNIT),tmk_tcache_fifo_layout)
+export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/$(UNIT).sv
 endif
 
 # tmk_lbuf is almost all macro area, so at the shared utilization most of its

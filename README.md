@@ -227,14 +227,12 @@ column is the commit of the clone that ran the layout.
 `tmk_post_lr`, which holds `tmk_post_delay`, `tmk_post_median` and the
 disparity instance of `tmk_post_plane`. The confidence instance differs only
 in its pixel width (`PixelBytes` 1 against 2). The parts of the left tile
-cache, the one with the deeper sample FIFO, take stage types that
-`tmk_tcache` derives from its configuration, and a top-level parameter cannot
-set a type. Each part therefore runs under a layout wrapper in `syn/pnr/` that
-instantiates it with the same types (`make pnr
-PNR_UNIT=tmk_tcache_miss_layout`, and likewise `_tag_`, `_data_` and `_fifo_`,
-the last holding the input and sample FIFOs of `tmk_tcache`). The wrappers
-copy the two types field for field from `tmk_tcache`, and their port widths
-match the instances in `tmk_tcache`. `tmk_lbuf` is 98% macro area, so it
+cache, the one with the deeper sample FIFO, are laid out with the depths that
+it gives them (`make pnr PNR_UNIT=tmk_tcache_tag`, and likewise
+`tmk_tcache_miss` and `tmk_tcache_data`). Their stage types default to the
+ones in `tmk_pkg` that `tmk_tcache` uses. The input and sample FIFOs of
+`tmk_tcache` have no module of their own, so they run under the layout
+wrapper `tmk_tcache_fifo_layout` in `syn/pnr/`. `tmk_lbuf` is 98% macro area, so it
 takes a core utilization of 60% instead of the shared 40%. Its floorplan at
 60%, with all 104 macros placed, was taken through the flow's floorplan step
 only.
@@ -250,9 +248,11 @@ beats, B responses and frame done) sits in `tmk_post` itself beside its parts,
 so it cannot be laid out apart from them, and `tmk_post` whole is above
 40,000 cells (the disparity plane alone has 24,253 after the flow's
 synthesis). The other parts marked "not run" are below 40,000 cells after the
-flow's synthesis (`tmk_tcache_tag_layout` 36,501, `tmk_post_plane` 24,253,
-`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data_layout` 12,629 with its
-macros, `tmk_post_median` 6,555 with its macros) and have not been run. The whole-block area, the sum of
+flow's synthesis (`tmk_tcache_tag` 36,501, `tmk_post_plane` 24,253,
+`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data` 12,629 with its
+macros, `tmk_post_median` 6,555 with its macros) and have not been run. The
+figures of the two tile-cache parts were taken under layout wrappers that
+gave them the same parameters and types. The whole-block area, the sum of
 the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
 times, is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
@@ -300,11 +300,10 @@ touch the documents only.
   logic of `tmk_post`, which has no module of its own. Splitting
   `tmk_cwgt_weight` into its vertical and horizontal weights and moving the
   write manager of `tmk_post` into a module would make parts of them. The
-  layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
-  of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
-  lane index became a port, and has not been rerun. Under the load of this
-  machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
-  hold at the clock tree on its first attempt (port-to-flop paths of the right
+  `tmk_vagg_lane` row is from the RTL before the lane index became a port,
+  and has not been rerun. Under the load of this machine a 10,000-cell part
+  took 50 to 100 minutes. `tmk_vagg_lane` missed hold at the clock tree on
+  its first attempt (port-to-flop paths of the right
   census window, with the port delays taken from the clock port), which the
   SDC fixed by taking port delays from the clock at a flop of the unit. The
   detailed routing of `tmk_vagg_lane` and of `tmk_regs` was stopped by the
