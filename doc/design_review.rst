@@ -420,8 +420,8 @@ and in the aggregation testbench were not examined.
        and ``tmk_sel_finish``, and the port connections of the testbench
        instances
      - Kept apart. Port lists and connections by name, no logic.
-   * - Struct fields and declarations: ``tmk_pkg`` streams, ``tmk_tcache``
-       entries, the local result struct of ``tmk_sel``, and the signal
+   * - Struct fields and declarations: ``tmk_pkg`` streams and tile-cache
+       stages, the local result struct of ``tmk_sel``, and the signal
        declarations of ``tmk_rd``, ``tmk_regs``, ``tmk_tcache*``,
        ``tmk_cwgt*``, ``tmk_lbuf_ring`` and ``tmk_sel*``
      - Kept apart. Each struct is a different stream, and declarations carry

@@ -232,14 +232,12 @@ disparity instance of `tmk_post_plane` and the write manager
 `tmk_post_write`. Outside these instances `tmk_post` holds only wires. The
 confidence instance of `tmk_post_plane` differs only in its
 pixel width (`PixelBytes` 1 against 2). The parts of the left tile
-cache, the one with the deeper sample FIFO, take stage types that
-`tmk_tcache` derives from its configuration, and a top-level parameter cannot
-set a type. Each part therefore runs under a layout wrapper in `syn/pnr/` that
-instantiates it with the same types (`make pnr
-PNR_UNIT=tmk_tcache_miss_layout`, and likewise `_tag_`, `_data_` and `_fifo_`,
-the last holding the input and sample FIFOs of `tmk_tcache`). The wrappers
-copy the two types field for field from `tmk_tcache`, and their port widths
-match the instances in `tmk_tcache`. `tmk_lbuf` is 98% macro area, so it
+cache, the one with the deeper sample FIFO, are laid out with the depths that
+it gives them (`make pnr PNR_UNIT=tmk_tcache_tag`, and likewise
+`tmk_tcache_miss` and `tmk_tcache_data`). Their stage types default to the
+ones in `tmk_pkg` that `tmk_tcache` uses. The input and sample FIFOs of
+`tmk_tcache` have no module of their own, so they run under the layout
+wrapper `tmk_tcache_fifo_layout` in `syn/pnr/`. `tmk_lbuf` is 98% macro area, so it
 takes a core utilization of 60% instead of the shared 40%. Its floorplan at
 60%, with all 104 macros placed, was taken through the flow's floorplan step
 only.
@@ -257,9 +255,11 @@ parts, and `make synth` maps them to 33,282 and 22,337 cells.
 after the flow's synthesis). `tmk_post_write` has 765 cells after `make synth
 UNIT=tmk_post_write` and has not been through the flow's synthesis. The other
 parts marked "not run" are below 40,000 cells after the flow's synthesis
-(`tmk_tcache_tag_layout` 36,501, `tmk_post_plane` 24,253,
-`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data_layout` 12,629 with its
-macros, `tmk_post_median` 6,555 with its macros) and have not been run. The whole-block area, the sum of
+(`tmk_tcache_tag` 36,501, `tmk_post_plane` 24,253,
+`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data` 12,629 with its
+macros, `tmk_post_median` 6,555 with its macros) and have not been run. The
+figures of the two tile-cache parts were taken under layout wrappers that
+gave them the same parameters and types. The whole-block area, the sum of
 the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
 times, is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
