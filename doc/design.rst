@@ -108,6 +108,59 @@ ready low at any time.
      - ``tmk_post``
      - one final right disparity
 
+Modules
+=======
+
+Each unit is a module of its own, and the larger units are split into the
+modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
+``tmk_ram_sp`` are shared by several units, and ``tmk_top`` holds the
+``tmk_skid`` buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules inside it
+   * - ``tmk_regs``, ``tmk_rd``
+     - none
+   * - ``tmk_mesh``
+     - one ``tmk_mesh_camera`` per camera, each with the node-row fetcher
+       ``tmk_mesh_fetch``, the vertical interpolation ``tmk_mesh_column`` and
+       the horizontal interpolation and sampling ``tmk_mesh_pixel``
+   * - ``tmk_tcache``
+     - the tag stage ``tmk_tcache_tag``, the miss queues ``tmk_tcache_miss``,
+       the data stage ``tmk_tcache_data``, and two ``tmk_fifo`` (the input
+       skid and the in-order sample FIFO between the stages)
+   * - ``tmk_remap``
+     - ``tmk_remap_interp``
+   * - ``tmk_lbuf``
+     - two ``tmk_lbuf_ring``, one for the census ring and one for the
+       aggregation ring
+   * - ``tmk_cwgt``
+     - the census transform ``tmk_cwgt_census``, the vertical weight codes
+       ``tmk_cwgt_vweight`` and the horizontal weight codes
+       ``tmk_cwgt_hweight``
+   * - ``tmk_vagg``
+     - sixteen ``tmk_vagg_lane`` and a ``tmk_credit_fifo``
+   * - ``tmk_hagg``
+     - seventeen ``tmk_hagg_lane`` (sixteen lanes and the total-weight lane)
+       and a ``tmk_credit_fifo``
+   * - ``tmk_sel``
+     - ``tmk_sel_tree`` and ``tmk_sel_merge`` for the four lowest costs,
+       ``tmk_sel_finish``, and the right view in ``tmk_sel_norm`` and
+       ``tmk_sel_ring``
+   * - ``tmk_post``
+     - the left-right check ``tmk_post_lr`` with its delay
+       ``tmk_post_delay``, the median ``tmk_post_median``, one
+       ``tmk_post_plane`` per output plane, and the write manager
+       ``tmk_post_write``
+
+The stage types of the tile cache (``tmk_tcache_entry_t`` and
+``tmk_tcache_miss_t``) and the types between the parts of ``tmk_cwgt``
+(``tmk_center_px_t`` and ``tmk_vstep_t``) are in ``tmk_pkg`` with the
+unit-boundary structs, so each part can be synthesized and laid out as its own
+top.
+
 Frame control
 =============
 
@@ -121,11 +174,13 @@ configuration that fails a check never produces ``frame_start``.
 the frame ends. While it is high every unit except ``tmk_rd`` and ``tmk_post``
 clears its per-frame state and holds its valid outputs low. ``tmk_rd`` raises no
 new ``ar_valid``, keeps a raised one until ``ar_ready``, and accepts and routes
-every outstanding beat. ``tmk_post`` raises no new ``aw_valid``, completes any
-burst whose AW is up or issued, and collects every B. Clients of ``tmk_rd``
+every outstanding beat. The write manager of ``tmk_post`` (``tmk_post_write``)
+raises no new ``aw_valid``, completes any burst whose AW is up or issued, and
+collects every B. Clients of ``tmk_rd``
 accept beats at any time, also while aborting.
 
-``tmk_post`` pulses ``frame_done`` when the last B of both planes has returned.
+``tmk_post_write`` pulses ``frame_done`` when the last B of both planes has
+returned.
 ``tmk_regs`` ends a normal frame once it has seen ``frame_done`` with
 ``rd_idle`` high, and an aborting frame once ``rd_idle`` and ``wr_idle`` are
 both high. ``tmk_rd`` and ``tmk_post`` report AXI errors as one-cycle events in
@@ -209,6 +264,15 @@ zero for columns outside the frame, and the output pixel's ``inv_left`` and
 ``inv_right``. When ``out_valid`` is low these fields are zero. ``frame_last``
 marks the last step.
 
+Inside ``tmk_cwgt`` the census and vertical weight codes of a step come from
+``tmk_cwgt_vweight``, which owns the handshake of the aggregation columns and
+of the column packets. ``tmk_cwgt_hweight`` keeps the centre pixels of the
+last 31 steps in a window whose middle entry is the output pixel, and takes
+the horizontal codes between that pixel and each entry of its own row. It
+advances on the same handshake, so its stages stay in step with those of
+``tmk_cwgt_vweight``. Each entry carries its row, so entries of another row,
+phantom steps and the empty entries at the frame start weigh 0.
+
 Groups
 ------
 
@@ -252,6 +316,15 @@ evaluated.
 ``tmk_post`` delays each left result until the right result of its own column
 is final, applies the checks of the output rule, runs the median and writes
 both planes.
+
+Each output pixel enters the packers of both planes (``tmk_post_plane``) in
+the same cycle. A packer cuts its plane into bursts of up to 16 beats that end
+at a row end or a 4 KB boundary. ``tmk_post_write`` offers a burst to AW only
+once all its beats are queued, alternates between the planes when both have a
+burst ready, and sends the W beats in AW order from the cycle in which the
+burst's ``aw_valid`` rises. A W beat therefore never comes before its
+burst's ``aw_valid``, and the bursts of the two planes interleave in an order
+that the interface leaves free.
 
 Pixel period
 ============
