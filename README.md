@@ -64,7 +64,8 @@ fixed-point reference model in `dv/model`.
   confidence, a right view on weight-normalized costs,
   the left-right check, and the invalid-aware 3x3 median.
 - The AXI4 write manager for both planes, rows at any 64-byte stride, bursts
-  that never cross a row end or 4 KB.
+  that never cross a row end or 4 KB, and W beats that never come before their
+  burst's AWVALID.
 - Shadowed configuration with a pending START, two acknowledged frame records,
   configuration checks, abort, AXI error handling and per-frame counters.
 - Skid buffers in `tmk_top` and a registered abort keep every combinational
@@ -222,25 +223,27 @@ differs at most in the parameters of other units. Since 591bf05 the package
 `UNIQUENESS`), which widens the configuration input of every unit that takes
 it and changes no logic outside `tmk_regs` and `tmk_sel`. It also holds the
 plane count and the plane indices of `tmk_post`, which only `tmk_post` and
-`tmk_post_write` read. A commit in the RTL column is the commit of the clone
-that ran the layout.
+`tmk_post_write` read, and the stage types of the tile cache, which only
+`tmk_tcache` and its parts read. The two step types between the parts of
+`tmk_cwgt` are there too, as are names for the widths of the uniqueness ratio
+and the confidence gain, which keep their values. A commit in the RTL column
+is the commit of the clone that ran the layout.
 
 `tmk_cwgt` is laid out as its three parts, `tmk_cwgt_census`,
-`tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as
-its parts `tmk_post_lr` (which holds `tmk_post_delay`), `tmk_post_median`, the
-disparity instance of `tmk_post_plane` and the write manager
-`tmk_post_write`. Outside these instances `tmk_post` holds only wires. The
-confidence instance of `tmk_post_plane` differs only in its
-pixel width (`PixelBytes` 1 against 2). The parts of the left tile
-cache, the one with the deeper sample FIFO, are laid out with the depths that
-it gives them (`make pnr PNR_UNIT=tmk_tcache_tag`, and likewise
-`tmk_tcache_miss` and `tmk_tcache_data`). Their stage types default to the
-ones in `tmk_pkg` that `tmk_tcache` uses. The input and sample FIFOs of
-`tmk_tcache` have no module of their own, so they run under the layout
-wrapper `tmk_tcache_fifo_layout` in `syn/pnr/`. `tmk_lbuf` is 98% macro area, so it
-takes a core utilization of 60% instead of the shared 40%. Its floorplan at
-60%, with all 104 macros placed, was taken through the flow's floorplan step
-only.
+`tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as its parts
+`tmk_post_lr` (which holds `tmk_post_delay`), `tmk_post_median`, the disparity
+instance of `tmk_post_plane` and the write manager `tmk_post_write`. Outside
+these instances `tmk_post` holds only wires. The confidence instance of
+`tmk_post_plane` differs only in its pixel width (`PixelBytes` 1 against 2).
+The parts of the left tile cache, the one with the deeper sample FIFO, are
+laid out with the depths that it gives them (`make pnr
+PNR_UNIT=tmk_tcache_tag`, and likewise `tmk_tcache_miss` and
+`tmk_tcache_data`). Their stage types default to the ones in `tmk_pkg` that
+`tmk_tcache` uses. The input and sample FIFOs of `tmk_tcache` have no module
+of their own, so they run under the layout wrapper `tmk_tcache_fifo_layout` in
+`syn/pnr/`. `tmk_lbuf` is 98% macro area, so it takes a core utilization of
+60% instead of the shared 40%. Its floorplan at 60%, with all 104 macros
+placed, was taken through the flow's floorplan step only.
 
 Rows marked "not run" have no layout. After the flow's synthesis
 `tmk_lbuf` has 52,931 cells with its 104 macros, above the 40,000 cells that
@@ -304,8 +307,7 @@ touch the documents only.
   under 40,000 cells, the two weight parts of `tmk_cwgt` (`tmk_cwgt_vweight` and
   `tmk_cwgt_hweight`, 33,282 and 22,337 cells by `make synth`), and `tmk_lbuf`
   (52,931 cells with 104 macros), which no parameter brings under 40,000
-  cells. The layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
-  of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
+  cells. The `tmk_vagg_lane` row is from the RTL before the
   lane index became a port, and has not been rerun. Under the load of this
   machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
   hold at the clock tree on its first attempt (port-to-flop paths of the right
