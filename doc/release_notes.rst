@@ -32,22 +32,27 @@ test`` runs them with the unit testbenches.
    * - Item
      - Tested
    * - Frames and levels
-     - 16 by 16 to 1280 by 96 in the list, among them 320 by 240 and 512 by
-       32, and 16 to 192 by 16 to 64 in the random draws, at every multiple of
-       16 levels from 16 to 128. One 1280 by 800 frame runs outside CI.
+     - 16 by 16 to 1280 by 96 and 16 by 800 in the list, among them 320 by
+       240, 512 by 32 and 1280 by 16, and 16 to 192 by 16 to 64 in the random
+       draws, at every multiple of 16 levels from 16 to 128. One 1280 by 800
+       frame runs outside CI.
    * - Meshes
      - Identity, radial lens, vertical shift of up to 40 rows, the identity
-       moved up one row, and meshes near and far outside the source under
-       both outside policies
+       moved up one row, or up one row and left one column, and meshes near
+       and far outside the source under both outside policies
    * - Memory
      - Ideal, random latency of 1 to 160 cycles with 30% READY drops, and a
        fixed 100-cycle latency with 25% READY drops, read data reordered and
        interleaved across IDs in the last two, and AWREADY after WVALID in one
-       test. Smallest and padded strides, and bases 64 to 192 bytes below a
-       4 KB boundary.
+       test. B responses at least 10,000 cycles late, long periodic holds of
+       AWREADY, WREADY and B, and R withheld for 3,000 cycles in mid-frame.
+       Smallest and padded strides, and bases 64 to 192 bytes below a 4 KB
+       boundary.
    * - Matching
      - The default and random census patterns of 1 to 24 points, the default
-       and random weight tables, and distance shifts 0 to 7
+       and random weight tables, a table whose neighbouring entries all differ
+       (also with weight 0 at distance 0), distance shifts 0 to 7, and random
+       left chroma that reaches colour distances beyond the table
    * - Selection and output
      - Refinement on and off, uniqueness ratios and margin floors 0 to 255,
        confidence gains 0 to 7, the left-right check off and at thresholds 0 to 3, and the median
@@ -58,9 +63,13 @@ test`` runs them with the unit testbenches.
    * - Control
      - Back-to-back frames with a new size, range and scene, held records,
        overrun, 27 failing configurations, aborts at many points of a frame
-       with reads held, SLVERR and DECERR on R and B, reset in mid-frame with
-       the port, and reset after ABORT and IDLE, each followed by a correct
-       frame
+       with reads held and with AW waiting or W beats owed, SLVERR and DECERR
+       on R and B, EXOKAY on B, write errors on the confidence plane, on the
+       last B and twice in one frame, reset in mid-frame with the port (also
+       part way through a write burst and with B responses owed), reset after
+       ABORT and IDLE, and aborts and resets at 17 points of a frame's last
+       400 cycles, which cover its 15 phantom column steps, each followed by a
+       correct frame
    * - Unit testbenches
      - ``tmk_tcache`` with ``tmk_rd``, ``tmk_mesh``, ``tmk_remap``, ``tmk_lbuf``
        with ``tmk_cwgt``, ``tmk_vagg`` with ``tmk_hagg``, ``tmk_sel``,
@@ -158,9 +167,9 @@ The README's known issues give the reason and the figures of each line below.
   ``accuracy_320x240_d64`` is a listed known issue. The reset value of
   ``UNIQUENESS`` was chosen on a tuning scene set, which meets the limit at
   every setting of its grid, and the miss does not come from quantization.
-* Parts of ``tmk_tcache``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_lbuf`` have no
-  layout, two of them because they are above what one run holds and no
-  parameter shrinks them, so the whole-block layout area is not formed.
+* Parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post`` have no layout yet,
+  and ``tmk_lbuf`` has none because it is above what one run holds and no
+  parameter shrinks it. The whole-block layout area is therefore not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
 * The top-level test of the netlist runs in Verilator, with no X propagation
