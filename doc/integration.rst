@@ -168,11 +168,13 @@ The AXI port is a full AXI4 manager with the channel structs of section
      - 0 only, so B responses return in order
    * - Writes outstanding
      - At most 8 bursts whose AW is raised but whose W beats are not all sent,
-       and at most 255 bursts waiting for B (``tmk_post``)
+       and at most 255 bursts waiting for B (``tmk_post_write``)
    * - Write data
      - ``aw_valid`` rises only when the whole burst is buffered. W beats may
-       come before, with or after their AW. ``b_ready`` is high in every cycle
-       out of reset.
+       come before, with or after their AW handshake, but never before the
+       cycle in which their burst's ``aw_valid`` rises. The bursts of the
+       disparity and confidence planes interleave in any order. ``b_ready`` is
+       high in every cycle out of reset.
    * - Responses
      - SLVERR, DECERR and EXOKAY on any R beat or B response end the frame
        with an error cause
@@ -565,13 +567,19 @@ unless every net is routed, the router reports no DRC violation and no setup
 or hold slack is negative at either corner. The whole instance is far above
 what one layout run holds, so the block is laid out unit by unit, ``tmk_vagg``
 and ``tmk_hagg`` by lane, and ``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and
-``tmk_tcache`` by their parts. ``tmk_regs``, ``tmk_rd``, ``tmk_mesh``,
-``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, the four parts of
-``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr`` and ``tmk_tcache_miss``
-pass. The other parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post``, and
-``tmk_lbuf``, have no layout yet. The README gives the figures of each run.
-The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside
-their lanes and parts, the routing between units and the clock tree across
-units have no layout. The sixteen lanes of ``tmk_vagg`` are one module that
-takes its lane index as an input. An SoC flow can take the clock period
-and the port budgets from the SDC and the macro list from the tables above.
+``tmk_tcache`` by their parts. The parts of ``tmk_cwgt`` are
+``tmk_cwgt_census``, ``tmk_cwgt_vweight`` and ``tmk_cwgt_hweight``, and those
+of ``tmk_post`` are ``tmk_post_lr``, ``tmk_post_median``, ``tmk_post_plane``
+and the write manager ``tmk_post_write``. The tile cache goes as
+``tmk_tcache_tag``, ``tmk_tcache_miss`` and ``tmk_tcache_data``, with its two
+FIFOs under a layout wrapper in ``syn/pnr/``. ``tmk_regs``, ``tmk_rd``,
+``tmk_mesh``, ``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, the four
+parts of ``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr`` and
+``tmk_tcache_miss`` pass. The other parts of ``tmk_tcache``, ``tmk_cwgt`` and
+``tmk_post``, and ``tmk_lbuf``, have no layout yet. The README gives the
+figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
+``tmk_sel`` outside their lanes and parts, the routing between units and the
+clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are
+one module that takes its lane index as an input. An SoC flow can take the
+clock period and the port budgets from the SDC and the macro list from the
+tables above.
