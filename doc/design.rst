@@ -176,12 +176,11 @@ clears its per-frame state and holds its valid outputs low. ``tmk_rd`` raises no
 new ``ar_valid``, keeps a raised one until ``ar_ready``, and accepts and routes
 every outstanding beat. The write manager of ``tmk_post`` (``tmk_post_write``)
 raises no new ``aw_valid``, completes any burst whose AW is up or issued, and
-collects every B. Clients of ``tmk_rd``
-accept beats at any time, also while aborting.
+collects every B. Clients of ``tmk_rd`` accept beats at any time, also while
+aborting.
 
 ``tmk_post_write`` pulses ``frame_done`` when the last B of both planes has
-returned.
-``tmk_regs`` ends a normal frame once it has seen ``frame_done`` with
+returned. ``tmk_regs`` ends a normal frame once it has seen ``frame_done`` with
 ``rd_idle`` high, and an aborting frame once ``rd_idle`` and ``wr_idle`` are
 both high. ``tmk_rd`` and ``tmk_post`` report AXI errors as one-cycle events in
 ``tmk_err_t``, and the units report counter increments in ``tmk_count_t``.
@@ -264,9 +263,10 @@ zero for columns outside the frame, and the output pixel's ``inv_left`` and
 ``inv_right``. When ``out_valid`` is low these fields are zero. ``frame_last``
 marks the last step.
 
-Inside ``tmk_cwgt`` the census and vertical weight codes of a step come from
-``tmk_cwgt_vweight``, which owns the handshake of the aggregation columns and
-of the column packets. ``tmk_cwgt_hweight`` keeps the centre pixels of the
+Inside ``tmk_cwgt``, ``tmk_cwgt_vweight`` forms the vertical weight codes of
+a step and passes the census codes of its column, read back from the
+aggregation ring, on beside them. It owns the handshake of the aggregation
+columns and of the column packets. ``tmk_cwgt_hweight`` keeps the centre pixels of the
 last 31 steps in a window whose middle entry is the output pixel, and takes
 the horizontal codes between that pixel and each entry of its own row. It
 advances on the same handshake, so its stages stay in step with those of
