@@ -398,9 +398,11 @@ touch the documents only.
   of shifting 480, but the lane does not get smaller (24,918 cells against
   24,839), and power was not measured.
 - In `make coverage` one branch of `tmk_cwgt_census` (an offset of -4, which only an
-  unused census point can hold) is not reached. Six coverage exclusions of
-  branches that end in `return` hide what Verilator 5.052 does not count; the
-  functions are exercised by `regs_reset_values` and every compared frame. Two
+  unused census point can hold) is not reached. Seven coverage exclusions of
+  branches that end in `return` hide what Verilator 5.052 does not count (five
+  in `tmk_regs` and the table lookups of `tmk_cwgt_vweight` and
+  `tmk_cwgt_hweight`). The functions are exercised by `regs_reset_values` and
+  every compared frame. Two
   more exclude points that no legal configuration reaches (a frame height
   below the window reach in `tmk_lbuf_ring`, and an implicit else in
   `tmk_sel_finish` whose condition holds in every stage), with reasons in
