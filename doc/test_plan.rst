@@ -172,7 +172,7 @@ Checks in every test
      - harness and SVA
    * - Every output byte written exactly once per good frame, nothing written twice in an aborted one
      - harness, at the frame end
-   * - When ``irq_o`` rises at a frame end, no write burst is open at the memory (accepted on AW and not answered on B), no W beat waits for its AW, and AWVALID and WVALID are low, as seen before that edge's handshakes. A frame that ended with a cause also has no read burst outstanding and ARVALID low, unless the next START was already pending
+   * - When ``irq_o`` rises at a frame end, no write burst is open at the memory (accepted on AW and not answered on B), no W beat waits for its AW, no read burst is outstanding, and AWVALID, WVALID and ARVALID are low, as seen before that edge's handshakes. This holds for every frame, whether it ended normally or with a cause and whether or not the next START is pending, and a failure lists the open reads with their planes and rows
      - harness, every frame
    * - A read of ``STATUS`` that shows IDLE finds the memory with nothing outstanding and no AR, AW or W valid up
      - harness, every read of ``STATUS``

@@ -123,6 +123,9 @@ void AxiMemory::end_frame() {
     frame.writes_open_at_end = writes_open_before_;
     frame.w_beats_waiting_at_end = w_beats_waiting_before_;
     frame.reads_open_at_end = reads_open_before_;
+    if (reads_open_before_ != 0 || ar_valid_before_) {
+      frame.reads_at_end = reads_before_edge();
+    }
     frame.aw_valid_at_end = aw_valid_before_;
     frame.w_valid_at_end = w_valid_before_;
     frame.ar_valid_at_end = ar_valid_before_;
@@ -197,6 +200,7 @@ void AxiMemory::port_reset(bool asserted) {
     reads_.clear();
     read_active_ = -1;
     last_read_id_ = -1;
+    completed_on_edge_ = false;
     write_address_.clear();
     write_data_.clear();
     write_beats_done_ = 0;
@@ -326,6 +330,56 @@ int AxiMemory::check_read_window(uint32_t address, uint32_t bytes, uint64_t cycl
   }
   failures_.fail(cycle, format("AR: read 0x%08x of %u bytes lies outside every source and mesh row", address, bytes));
   return -1;
+}
+
+std::string AxiMemory::read_place(uint32_t address) const {
+  if (!current_) {
+    return "no frame";
+  }
+  std::vector<std::pair<const FrameLayout*, const char*>> layouts = {{&current_->layout, ""}};
+  for (const auto& next : queued_) {
+    layouts.push_back({&next->layout, "next frame's "});
+  }
+  uint32_t row = 0;
+  uint32_t column = 0;
+  for (const auto& layout : layouts) {
+    std::vector<const PlaneWindow*> windows;
+    for (const PlaneWindow& window : layout.first->sources) {
+      windows.push_back(&window);
+    }
+    for (const PlaneWindow& window : layout.first->meshes) {
+      windows.push_back(&window);
+    }
+    for (const PlaneWindow* window : windows) {
+      if (window->contains(address, kBeatBytes, row, column)) {
+        return format("%s%s row %u", layout.second, window->name.c_str(), row);
+      }
+    }
+  }
+  return "outside every plane";
+}
+
+std::string AxiMemory::reads_before_edge() const {
+  std::vector<const ReadBurst*> open;
+  for (const auto& entry : reads_) {
+    if (entry.second.issue_cycle < clock_cycle_) {
+      open.push_back(&entry.second);
+    }
+  }
+  if (completed_on_edge_) {
+    open.push_back(&completed_burst_);
+  }
+  std::string text;
+  for (const ReadBurst* burst : open) {
+    text += format("%sID %u at 0x%08x (%s), %u of %u beats returned, AR at cycle %llu", text.empty() ? "" : "; ",
+                   burst->id, burst->address, read_place(burst->address).c_str(), burst->sent, burst->beats,
+                   static_cast<unsigned long long>(burst->issue_cycle));
+  }
+  if (ar_valid_before_) {
+    text += format("%sARVALID up with ID %u at 0x%08x (%s)", text.empty() ? "" : "; ", previous_.ar.id,
+                   previous_.ar.addr, read_place(previous_.ar.addr).c_str());
+  }
+  return text;
 }
 
 void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
@@ -530,6 +584,8 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   }
 
   // What was open before this edge, in case irq_o is first seen in this sample
+  clock_cycle_ = cycle;
+  completed_on_edge_ = false;
   writes_open_before_ = write_address_.size() + responses_.size();
   w_beats_waiting_before_ = write_data_.size();
   reads_open_before_ = reads_.size();
@@ -563,6 +619,7 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       burst.beats = s.ar.len + 1;
       burst.ready_cycle = cycle + latency();
       burst.order = read_order_++;
+      burst.issue_cycle = cycle;
       burst.response = match_error(false, s.ar.addr, bytes);
       reads_[s.ar.id] = burst;
       cover_.most_reads = std::max<uint64_t>(cover_.most_reads, reads_.size());
@@ -605,6 +662,8 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
             break;
           }
         }
+        completed_burst_ = burst;
+        completed_on_edge_ = true;
         reads_.erase(it);
         read_active_ = -1;
       }

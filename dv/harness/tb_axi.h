@@ -81,6 +81,8 @@ struct FrameTraffic {
   uint64_t writes_open_at_end = 0;
   uint64_t w_beats_waiting_at_end = 0;
   uint64_t reads_open_at_end = 0;
+  // The read bursts open then and the address that ARVALID offered, for the report
+  std::string reads_at_end;
   bool aw_valid_at_end = false;
   bool w_valid_at_end = false;
   bool ar_valid_at_end = false;
@@ -257,6 +259,7 @@ class AxiMemory {
     uint64_t ready_cycle = 0;
     uint64_t order = 0;
     uint32_t response = 0;
+    uint64_t issue_cycle = 0;
   };
   struct WriteBurst {
     uint32_t address = 0;
@@ -280,6 +283,10 @@ class AxiMemory {
   void check_address(const AxiSample& s, bool write, uint64_t cycle);
   // Returns the camera of a source line (0 left, 1 right), 2 for a mesh read, -1 outside
   int check_read_window(uint32_t address, uint32_t bytes, uint64_t cycle);
+  // Plane and row of a read address, in the current or a queued frame
+  std::string read_place(uint32_t address) const;
+  // The read bursts open before the edge of the last clock
+  std::string reads_before_edge() const;
   void accept_aw(const AxiSample& s, uint64_t cycle);
   void accept_w(const AxiSample& s, uint64_t cycle);
   void retire_writes(uint64_t cycle);
@@ -310,6 +317,10 @@ class AxiMemory {
   bool aw_valid_before_ = false;
   bool w_valid_before_ = false;
   bool ar_valid_before_ = false;
+  uint64_t clock_cycle_ = 0;
+  // The read burst whose last beat was taken on the last edge, if any
+  ReadBurst completed_burst_;
+  bool completed_on_edge_ = false;
 
   std::unique_ptr<FrameTraffic> current_;
   std::deque<std::unique_ptr<FrameTraffic>> queued_;

@@ -730,9 +730,12 @@ bool Test::wait_end(const tmk::Config& config, Record& record, FrameTraffic*& tr
   expect(record.seq == seq_, format("record %d holds sequence %u, expected %u", index, record.seq, seq_));
   expect(((interrupts & kIntError) != 0) == (record.cause != 0),
          format("INT_STATUS 0x%x does not agree with cause 0x%x", interrupts, record.cause));
-  // A frame ends only after its last B response, and an aborted one only once
-  // nothing is outstanding. The reads are not judged when the next frame was
-  // already queued, because it may launch and read before irq_o rises.
+  // A frame ends only after its last B response and with no read outstanding,
+  // whether it ends normally or with a cause. The port is judged before the
+  // edge on which irq_o is first seen high, which allows one cycle for the
+  // flop that drives irq_o. A pending frame launches at the earliest in the
+  // cycle in which irq_o rises, so an AR of it counted here would have to be
+  // raised in its launch cycle.
   if (traffic && traffic->ended) {
     expect(traffic->writes_open_at_end == 0 && traffic->w_beats_waiting_at_end == 0 && !traffic->aw_valid_at_end &&
                !traffic->w_valid_at_end,
@@ -741,12 +744,12 @@ bool Test::wait_end(const tmk::Config& config, Record& record, FrameTraffic*& tr
                   seq_, static_cast<unsigned long long>(traffic->writes_open_at_end),
                   static_cast<unsigned long long>(traffic->w_beats_waiting_at_end), traffic->aw_valid_at_end,
                   traffic->w_valid_at_end));
-    if (record.cause != 0 && !traffic->next_queued_at_end) {
-      expect(traffic->reads_open_at_end == 0 && !traffic->ar_valid_at_end,
-             format("frame %u ended with cause 0x%x while %llu read bursts were outstanding (ARVALID %d)", seq_,
-                    record.cause, static_cast<unsigned long long>(traffic->reads_open_at_end),
-                    traffic->ar_valid_at_end));
-    }
+    expect(traffic->reads_open_at_end == 0 && !traffic->ar_valid_at_end,
+           format("frame %u ended (irq_o rose) with cause 0x%x while %llu read bursts were outstanding and ARVALID was "
+                  "%d, next START %s: %s",
+                  seq_, record.cause, static_cast<unsigned long long>(traffic->reads_open_at_end),
+                  traffic->ar_valid_at_end, traffic->next_queued_at_end ? "pending" : "not pending",
+                  traffic->reads_at_end.c_str()));
   }
   if (acknowledge) {
     env_.write(tmk::reg::kRecAck, 1u << index);
