@@ -779,6 +779,9 @@ uniqueness and margin tests stay off in it.
    * - ``err_read_decerr_pending``, ``err_write_slverr_pending``, ``err_read_burst_count``
      - path, errors
      - The same with the next START pending. The next frame launches and is correct, and the failed frame's record survives it
+   * - ``err_read_exokay``
+     - path, errors
+     - EXOKAY on every beat of the first read burst of left luma row ``H/2``, which must give the cause RD_SLVERR, then a correct frame
    * - ``err_write_exokay``
      - path, errors
      - EXOKAY on a B response in mid-frame, which must give the cause WR_SLVERR
