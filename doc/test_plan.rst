@@ -1021,9 +1021,11 @@ stall, without two reads outstanding at once, or without interleaving and
 reordering. A test with the ``fixed`` mode and at least 64 read bursts fails
 with fewer interleaved R beats than one per 16 read bursts, or without a burst
 completing ahead of an older one, so the throughput strips are measured with
-interleaved read data. A ``page`` layout test fails without a split at a 4 KB
-boundary, an error test fails when no error response was given, and a test
-with ``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
+interleaved read data. A ``page`` layout test fails unless both the disparity
+plane and the confidence plane have a burst split at a 4 KB boundary, because
+each plane has its own bursts. An error test fails when no error response was
+given, and a test with ``--aw-after-w`` fails when no W beat was accepted ahead
+of its AW.
 
 .. list-table::
    :header-rows: 1
@@ -1038,8 +1040,8 @@ with ``--aw-after-w`` fails when no W beat was accepted ahead of its AW.
      - every frame test
    * - W beat accepted before its AW
      - ``path_aw_after_w`` (checked). Printed only elsewhere, because there the block decides the order
-   * - Write burst ending on a 4 KB boundary inside a row
-     - ``path_page_edge_strides``, the 1280-wide tests
+   * - Write burst ending on a 4 KB boundary inside a row, counted for the disparity plane and for the confidence plane
+     - ``path_page_edge_strides`` and ``random_draw_103`` (checked for both planes), the 1280-wide tests and several random draws
    * - Error response given, with the next START pending
      - ``err_*``
    * - ``STATUS`` PENDING, HOLD and ABORTING observed, OVERRUN set
@@ -1108,6 +1110,12 @@ build.
        test
      - model
      - ``conf_margin_floor``, ``conf_gray_margin``
+   * - ``disparity_page_split.seen``, ``confidence_page_split.seen``
+     - A write burst of the disparity plane, or of the confidence plane, ends
+       on a 4 KB boundary before its row ends
+     - port, then harness
+     - ``path_page_edge_strides``, ``random_draw_103``,
+       ``path_1280x48_d128_random``
    * - ``refine_at_zero.seen``, ``refine_at_top.seen``
      - REFINE is on and some pixel's winner is 0, or ``D-1``
      - model

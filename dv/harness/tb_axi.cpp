@@ -402,6 +402,8 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
     uint32_t bytes = burst.beats * kBeatBytes;
     uint32_t row = 0;
     uint32_t column = 0;
+    // A burst that ends on a 4 KB boundary before the row end was split there
+    bool page_end = (s.aw.addr + bytes) % kPageBytes == 0;
     if (frame.layout.disparity.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.disparity.row_bytes + column;
       if (position < disparity_reached_) {
@@ -409,7 +411,9 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
                                      row, column));
       }
       disparity_reached_ = position + bytes;
-      cover_.page_splits += (s.aw.addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.disparity.row_bytes;
+      bool split = page_end && column + bytes < frame.layout.disparity.row_bytes;
+      frame.disparity_page_splits += split;
+      cover_.disparity_page_splits += split;
     } else if (frame.layout.confidence.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.confidence.row_bytes + column;
       if (position < confidence_reached_) {
@@ -417,7 +421,9 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
                                      s.aw.addr, row, column));
       }
       confidence_reached_ = position + bytes;
-      cover_.page_splits += (s.aw.addr + bytes) % kPageBytes == 0 && column + bytes < frame.layout.confidence.row_bytes;
+      bool split = page_end && column + bytes < frame.layout.confidence.row_bytes;
+      frame.confidence_page_splits += split;
+      cover_.confidence_page_splits += split;
     } else {
       failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw.addr, s.aw.len));
     }

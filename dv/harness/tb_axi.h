@@ -87,6 +87,9 @@ struct FrameTraffic {
   bool w_valid_at_end = false;
   bool ar_valid_at_end = false;
   bool next_queued_at_end = false;
+  // Write bursts of each output plane ending on a 4 KB boundary inside a row
+  uint64_t disparity_page_splits = 0;
+  uint64_t confidence_page_splits = 0;
 };
 
 struct ErrorRule {
@@ -162,7 +165,9 @@ struct AxiCover {
   uint64_t reordered_bursts = 0;
   uint64_t w_before_aw = 0;
   uint64_t most_reads = 0;
-  uint64_t page_splits = 0;
+  // Write bursts ending on a 4 KB boundary inside a row, per output plane
+  uint64_t disparity_page_splits = 0;
+  uint64_t confidence_page_splits = 0;
   uint64_t error_responses = 0;
   // Cycles with ARVALID up while the test held ARREADY low
   uint64_t held_ar_cycles = 0;

@@ -55,6 +55,8 @@ struct FrameFacts {
   bool outside_invalid = false;
   bool unique_tie_fail = false;
   bool margin_fail_ratio_pass = false;
+  bool disparity_page_split = false;
+  bool confidence_page_split = false;
 };
 
 class Env {

@@ -1148,12 +1148,15 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   }
   if (env_.failures.count() == failures_before && o_.compare != "none") {
     FrameFacts facts = frame_facts(plan.config, model);
+    facts.disparity_page_split = traffic->disparity_page_splits > 0;
+    facts.confidence_page_split = traffic->confidence_page_splits > 0;
     std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
                 "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d, margin failed where the ratio "
-                "passed %d\n",
+                "passed %d, 4 KB split of the disparity plane %d and of the confidence plane %d\n",
                 facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
                 facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate",
-                facts.unique_tie_fail, facts.margin_fail_ratio_pass);
+                facts.unique_tie_fail, facts.margin_fail_ratio_pass, facts.disparity_page_split,
+                facts.confidence_page_split);
     env_.cover_frame(facts);
   }
 }
@@ -2299,14 +2302,15 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
 void Test::report_cover() {
   const AxiCover& c = env_.axi.cover();
   std::printf("cover: %llu AR, %llu AW; stalls AR %llu AW %llu W %llu; %llu interleaved R beats, %llu bursts completed "
-              "ahead of older ones, %llu W beats ahead of their AW, %llu reads outstanding at most, %llu bursts ending "
-              "on a 4 KB boundary inside a row, %llu error responses; %llu cycles of ARVALID held and %llu of R withheld by "
-              "the test\n",
+              "ahead of older ones, %llu W beats ahead of their AW, %llu reads outstanding at most, %llu disparity and "
+              "%llu confidence bursts ending on a 4 KB boundary inside a row, %llu error responses; %llu cycles of "
+              "ARVALID held and %llu of R withheld by the test\n",
               static_cast<unsigned long long>(env_.axi.total_reads()), static_cast<unsigned long long>(env_.axi.total_writes()),
               static_cast<unsigned long long>(c.ar_stalls), static_cast<unsigned long long>(c.aw_stalls),
               static_cast<unsigned long long>(c.w_stalls), static_cast<unsigned long long>(c.interleaved_beats),
               static_cast<unsigned long long>(c.reordered_bursts), static_cast<unsigned long long>(c.w_before_aw),
-              static_cast<unsigned long long>(c.most_reads), static_cast<unsigned long long>(c.page_splits),
+              static_cast<unsigned long long>(c.most_reads), static_cast<unsigned long long>(c.disparity_page_splits),
+              static_cast<unsigned long long>(c.confidence_page_splits),
               static_cast<unsigned long long>(c.error_responses), static_cast<unsigned long long>(c.held_ar_cycles),
               static_cast<unsigned long long>(c.held_r_cycles));
   std::printf("write cover: %llu write bursts not answered on B at most; cycles held by the test or a hold pattern "
@@ -2341,8 +2345,10 @@ void Test::report_cover() {
                   static_cast<unsigned long long>(kFixedReadsPerInterleave),
                   static_cast<unsigned long long>(c.reordered_bursts)));
   }
+  // The 4 KB rule holds for each plane's own write path
   if (o_.layout == "page") {
-    expect(c.page_splits > 0, "cover: no write burst was split at a 4 KB boundary");
+    expect(c.disparity_page_splits > 0, "cover: no write burst of the disparity plane was split at a 4 KB boundary");
+    expect(c.confidence_page_splits > 0, "cover: no write burst of the confidence plane was split at a 4 KB boundary");
   }
   if (!o_.errors.empty()) {
     expect(c.error_responses > 0, "cover: no error response was given");

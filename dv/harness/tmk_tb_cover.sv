@@ -110,6 +110,8 @@ module tmk_tb_cover
   logic outside_invalid;
   logic unique_tie;
   logic margin_only;
+  logic disparity_split;
+  logic confidence_split;
   logic after_read_error;
   logic after_write_error;
   logic after_reset;
@@ -130,6 +132,8 @@ module tmk_tb_cover
     outside_by_policy: cross outside, outside_policy;
     uniqueness_tie: coverpoint unique_tie {bins failed = {1};}
     margin_over_ratio: coverpoint margin_only {bins failed = {1};}
+    disparity_page_split: coverpoint disparity_split {bins seen = {1};}
+    confidence_page_split: coverpoint confidence_split {bins seen = {1};}
     read_error_recovery: coverpoint after_read_error {bins seen = {1};}
     write_error_recovery: coverpoint after_write_error {bins seen = {1};}
     reset_recovery: coverpoint after_reset {bins seen = {1};}
@@ -142,7 +146,8 @@ module tmk_tb_cover
   function automatic void tmk_cover_frame(
       input int frame_levels, input int lr, input int median, input int refine_low,
       input int refine_high, input int left_edge, input int gray, input int outside,
-      input int outside_policy, input int tie_fail, input int margin_fail);
+      input int outside_policy, input int tie_fail, input int margin_fail, input int disparity_page,
+      input int confidence_page);
     levels            = frame_levels;
     lr_on             = lr != 0;
     median_on         = median != 0;
@@ -154,6 +159,8 @@ module tmk_tb_cover
     outside_invalid   = outside_policy != 0;
     unique_tie        = tie_fail != 0;
     margin_only       = margin_fail != 0;
+    disparity_split   = disparity_page != 0;
+    confidence_split  = confidence_page != 0;
     after_read_error  = read_errors != read_errors_before;
     after_write_error = write_errors != write_errors_before;
     after_reset       = mid_frame_resets != mid_frame_resets_before;
