@@ -46,7 +46,9 @@ behavioural RAM model with the ASAP7 macro mapping.
 The fields of ``TmkDefaultCfg`` that show at the ports or in the RAM list
 below are these. The field widths of the unit-boundary structs in ``tmk_pkg``
 are sized from the same values, and the top-level tests, synthesis and layout
-use this configuration only, so an SoC should keep it.
+use this configuration only, so an SoC should keep it. ``tmk_tcache`` stops
+elaboration if ``Cfg`` gives a cache geometry other than the default, because
+its stage types in ``tmk_pkg`` are sized from ``TmkDefaultCfg``.
 
 .. list-table::
    :header-rows: 1

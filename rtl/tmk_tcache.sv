@@ -30,7 +30,7 @@ module tmk_tcache
     input  logic           quad_ready_i
 );
 
-  localparam int unsigned Banks = 4;
+  localparam int unsigned Banks = CacheBanks;
   localparam int unsigned Lines = Cfg.CacheBytes / Cfg.LineBytes;
   localparam int unsigned Ways = Cfg.CacheWays;
   localparam int unsigned SetsPerBank = Lines / (Banks * Ways);

@@ -10,7 +10,7 @@ module tmk_tcache_data
 #(
     parameter  tmk_cfg_t    Cfg         = TmkDefaultCfg,
     parameter  type         entry_t     = tmk_tcache_entry_t,
-    localparam int unsigned Banks       = 4,
+    localparam int unsigned Banks       = CacheBanks,
     localparam int unsigned Lines       = Cfg.CacheBytes / Cfg.LineBytes,
     localparam int unsigned Ways        = Cfg.CacheWays,
     localparam int unsigned SetsPerBank = Lines / (Banks * Ways),

@@ -11,7 +11,7 @@ module tmk_tcache_miss
     parameter  logic        Right      = 1'b0,
     parameter  int unsigned QueueDepth = 4,
     parameter  type         miss_t     = tmk_tcache_miss_t,
-    localparam int unsigned Banks      = 4
+    localparam int unsigned Banks      = CacheBanks
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,

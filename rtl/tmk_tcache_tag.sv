@@ -13,7 +13,7 @@ module tmk_tcache_tag
     parameter  int unsigned FifoDepth   = 64,
     parameter  type         entry_t     = tmk_tcache_entry_t,
     parameter  type         miss_t      = tmk_tcache_miss_t,
-    localparam int unsigned Banks       = 4,
+    localparam int unsigned Banks       = CacheBanks,
     localparam int unsigned Lines       = Cfg.CacheBytes / Cfg.LineBytes,
     localparam int unsigned Ways        = Cfg.CacheWays,
     localparam int unsigned SetsPerBank = Lines / (Banks * Ways),

@@ -76,6 +76,10 @@ export PLACE_DENSITY ?= 0.55
 # The incremental repair after global routing makes this flow version stop in
 # detailed routing (DRT-9419) after a far-missed clock, so it is skipped
 export SKIP_INCREMENTAL_REPAIR = 1
+# Hold is therefore repaired at the clock tree only, on estimated wires. The
+# routed wires took flop-to-macro hold of tmk_post_median 7 ps negative at BC,
+# so the clock-tree repair fixes hold to 20 ps instead of 0.
+export HOLD_SLACK_MARGIN = 20
 
 # Figures for tools/pnr_check.py, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(TMK_ROOT)/syn/pnr/report.tcl
