@@ -77,6 +77,9 @@ def read_exclusions(path):
 def unit_of(hierarchy):
     """Unit of a point from its instance path, for example tb.tmk_tb.u_top.u_tcache_left.u_tag."""
     parts = hierarchy.split(".")
+    # Verilator counts a package function once, under the package, whichever unit calls it
+    if parts[-1] == "tmk_pkg":
+        return "tmk_pkg"
     if "u_top" not in parts:
         return None
     below = parts[parts.index("u_top") + 1:]
@@ -233,10 +236,10 @@ def main():
           f"by {len(exclusions)} listed exclusions ({args.exclude})")
     print(f"\n{'unit':<12} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}  result (limit {args.limit:g}%)")
     totals = [0, 0, 0, 0]
-    for unit in UNITS + ["tmk_top"]:
+    for unit in UNITS + ["tmk_top", "tmk_pkg"]:
         line_counts = [count for key, count in lines.items() if key[0] == unit]
         arm_counts = [count for key, count in arms.items() if key[0] == unit]
-        if unit == "tmk_top" and not line_counts and not arm_counts:
+        if unit in ("tmk_top", "tmk_pkg") and not line_counts and not arm_counts:
             continue
         if not line_counts or not arm_counts:
             print(f"{unit:<12} MISSING, no line or branch points")
