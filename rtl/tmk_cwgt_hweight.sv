@@ -27,75 +27,44 @@ module tmk_cwgt_hweight
 
   localparam int unsigned Size = WindowSize;
   localparam int unsigned Half = HalfWindowSize;
-  localparam int unsigned SumWidth = 10;
-  localparam int unsigned TableIndexWidth = $clog2(WeightTableSize);
-
-  typedef logic [SumWidth-1:0] sum_t;
 
   typedef struct packed {
-    logic [7:0] y;
-    logic [7:0] u;
-    logic [7:0] v;
-  } colour_t;
-
-  typedef struct packed {
-    colour_t colour;
-    logic    inv_left;
-    logic    inv_right;
-    coord_t  x;
-    coord_t  y;
-    logic    phantom;
+    tmk_colour_t colour;
+    logic        inv_left;
+    logic        inv_right;
+    coord_t      x;
+    coord_t      y;
+    logic        phantom;
   } entry_t;
 
   // Stage 1: centre-row window
-  entry_t     [Size-1:0] entry_q;
-  logic       [Size-1:0] entry_valid_q;
-  entry_t                new_entry;
-  logic                  column_last_q;
+  entry_t           [Size-1:0] entry_q;
+  logic             [Size-1:0] entry_valid_q;
+  entry_t                      new_entry;
+  logic                        column_last_q;
 
   // Stage 2: colour distances
-  sum_t       [Size-1:0] horizontal_sum_q;
-  logic       [Size-1:0] horizontal_mask_q;
-  logic                  frame_last_q;
-  logic                  out_valid_q;
-  coord_t                out_x_q;
-  coord_t                out_y_q;
-  logic                  out_inv_left_q;
-  logic                  out_inv_right_q;
+  colour_distance_t [Size-1:0] horizontal_sum_q;
+  logic             [Size-1:0] horizontal_mask_q;
+  logic                        frame_last_q;
+  logic                        out_valid_q;
+  coord_t                      out_x_q;
+  coord_t                      out_y_q;
+  logic                        out_inv_left_q;
+  logic                        out_inv_right_q;
 
   // Stage 3: side information
-  tmk_hside_t            side_q;
+  tmk_hside_t                  side_q;
 
-  logic                  enable;
-  logic                  accept;
+  logic                        enable;
+  logic                        accept;
 
   assign enable = col_ready_i;
   assign accept = col_valid_i && enable;
 
-  function automatic logic [7:0] absolute_difference(logic [7:0] a, logic [7:0] b);
-    return (a > b) ? a - b : b - a;
-  endfunction
-
-  function automatic sum_t colour_distance(colour_t a, colour_t b);
-    return sum_t'(absolute_difference(a.y, b.y)) + sum_t'(absolute_difference(a.u, b.u)) +
-        sum_t'(absolute_difference(a.v, b.v));
-  endfunction
-
-  function automatic wcode_t weight_code(sum_t sum, logic [2:0] shift,
-                                         wcode_t [WeightTableSize-1:0] table_codes);
-    sum_t distance;
-    distance = sum >> shift;
-    if (distance < sum_t'(WeightTableSize)) begin
-      return table_codes[TableIndexWidth'(distance)];
-    end
-    return '0;
-  endfunction
-
   // Stage 1
   always_comb begin
-    new_entry.colour.y = center_i.y_left;
-    new_entry.colour.u = center_i.u_left;
-    new_entry.colour.v = center_i.v_left;
+    new_entry.colour = tmk_colour(center_i.y_left, center_i.u_left, center_i.v_left);
     new_entry.inv_left = center_i.inv_left;
     new_entry.inv_right = center_i.inv_right;
     new_entry.x = center_i.xc;
@@ -129,7 +98,7 @@ module tmk_cwgt_hweight
       for (int i = 0; i < Size; i++) begin
         horizontal_mask_q[i] <= entry_valid_q[Half] && entry_valid_q[i] && !entry_q[i].phantom &&
             (entry_q[i].y == entry_q[Half].y);
-        horizontal_sum_q[i] <= colour_distance(entry_q[Half].colour, entry_q[i].colour);
+        horizontal_sum_q[i] <= tmk_colour_distance(entry_q[Half].colour, entry_q[i].colour);
       end
       frame_last_q    <= column_last_q;
       out_valid_q     <= entry_valid_q[Half];
@@ -145,7 +114,7 @@ module tmk_cwgt_hweight
     if (enable) begin
       for (int i = 0; i < Size; i++) begin
         side_q.wh[i] <= horizontal_mask_q[i] ?
-            weight_code(horizontal_sum_q[i], cfg_i.weight_shift, cfg_i.weight_table) : '0;
+            tmk_weight_code(horizontal_sum_q[i], cfg_i.weight_shift, cfg_i.weight_table) : '0;
       end
       side_q.out_x      <= out_x_q;
       side_q.out_y      <= out_y_q;
@@ -166,11 +135,9 @@ module tmk_cwgt_hweight
   end
 
   // Colour distance sums stay within three full-scale differences
-  localparam sum_t SumBound = sum_t'(3 * 255);
-
   for (genvar i = 0; i < Size; i++) begin : gen_sum_bound
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     out_valid_q |-> horizontal_sum_q[i] <= SumBound)
+                     out_valid_q |-> horizontal_sum_q[i] <= colour_distance_t'(ColourDistanceBound))
     else $error("tmk_cwgt_hweight: distance sum beyond its bound");
   end
 

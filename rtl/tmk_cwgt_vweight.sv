@@ -27,72 +27,35 @@ module tmk_cwgt_vweight
 
   localparam int unsigned Size = WindowSize;
   localparam int unsigned Half = HalfWindowSize;
-  localparam int unsigned SumWidth = 10;
-  localparam int unsigned TableIndexWidth = $clog2(WeightTableSize);
-
-  typedef logic [SumWidth-1:0] sum_t;
-
-  typedef struct packed {
-    logic [7:0] y;
-    logic [7:0] u;
-    logic [7:0] v;
-  } colour_t;
 
   // Stage 1: column
   // The frame end of the column is left unused, because it travels with the
   // horizontal side information
   /* verilator lint_off UNUSEDSIGNAL */
-  tmk_agg_col_t            column_q;
+  tmk_agg_col_t                column_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    column_valid_q;
+  logic                        column_valid_q;
 
   // Stage 2: colour distances
-  sum_t         [Size-1:0] vertical_sum_q;
-  logic         [Size-1:0] vertical_mask_q;
-  code_t        [Size-1:0] code_left_q;
-  code_t        [Size-1:0] code_right_q;
-  coord_t                  xc_q;
-  coord_t                  y_q;
-  logic                    phantom_q;
-  logic                    sums_valid_q;
+  colour_distance_t [Size-1:0] vertical_sum_q;
+  logic             [Size-1:0] vertical_mask_q;
+  code_t            [Size-1:0] code_left_q;
+  code_t            [Size-1:0] code_right_q;
+  coord_t                      xc_q;
+  coord_t                      y_q;
+  logic                        phantom_q;
+  logic                        sums_valid_q;
 
   // Stage 3: step
-  tmk_vstep_t              step_q;
-  logic                    step_valid_q;
+  tmk_vstep_t                  step_q;
+  logic                        step_valid_q;
 
-  logic                    enable;
-  logic                    accept;
+  logic                        enable;
+  logic                        accept;
 
   assign enable      = !step_valid_q || step_ready_i;
   assign col_ready_o = enable;
   assign accept      = col_valid_i && enable;
-
-  function automatic logic [7:0] absolute_difference(logic [7:0] a, logic [7:0] b);
-    return (a > b) ? a - b : b - a;
-  endfunction
-
-  function automatic sum_t colour_distance(colour_t a, colour_t b);
-    return sum_t'(absolute_difference(a.y, b.y)) + sum_t'(absolute_difference(a.u, b.u)) +
-        sum_t'(absolute_difference(a.v, b.v));
-  endfunction
-
-  function automatic wcode_t weight_code(sum_t sum, logic [2:0] shift,
-                                         wcode_t [WeightTableSize-1:0] table_codes);
-    sum_t distance;
-    distance = sum >> shift;
-    if (distance < sum_t'(WeightTableSize)) begin
-      return table_codes[TableIndexWidth'(distance)];
-    end
-    return '0;
-  endfunction
-
-  function automatic colour_t word_colour(logic [7:0] y, logic [7:0] u, logic [7:0] v);
-    colour_t colour;
-    colour.y = y;
-    colour.u = u;
-    colour.v = v;
-    return colour;
-  endfunction
 
   // Stage 1
   always_ff @(posedge clk_i) begin
@@ -118,11 +81,11 @@ module tmk_cwgt_vweight
     if (enable) begin
       for (int j = 0; j < Size; j++) begin
         vertical_mask_q[j] <= column_q.row_valid[j] && !column_q.phantom;
-        vertical_sum_q[j] <= colour_distance(
-            word_colour(
+        vertical_sum_q[j] <= tmk_colour_distance(
+            tmk_colour(
                 column_q.word[Half].y_left, column_q.word[Half].u_left, column_q.word[Half].v_left
             ),
-            word_colour(
+            tmk_colour(
                 column_q.word[j].y_left, column_q.word[j].u_left, column_q.word[j].v_left)
         );
         code_left_q[j] <= (column_q.row_valid[j] && !column_q.phantom) ?
@@ -141,7 +104,7 @@ module tmk_cwgt_vweight
     if (enable) begin
       for (int j = 0; j < Size; j++) begin
         step_q.wv[j] <= vertical_mask_q[j] ?
-            weight_code(vertical_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table) : '0;
+            tmk_weight_code(vertical_sum_q[j], cfg_i.weight_shift, cfg_i.weight_table) : '0;
       end
       step_q.code_left  <= code_left_q;
       step_q.code_right <= code_right_q;
@@ -176,11 +139,9 @@ module tmk_cwgt_vweight
   end
 
   // Colour distance sums stay within three full-scale differences
-  localparam sum_t SumBound = sum_t'(3 * 255);
-
   for (genvar j = 0; j < Size; j++) begin : gen_sum_bound
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     sums_valid_q |-> vertical_sum_q[j] <= SumBound)
+                     sums_valid_q |-> vertical_sum_q[j] <= colour_distance_t'(ColourDistanceBound))
     else $error("tmk_cwgt_vweight: distance sum beyond its bound");
   end
 

@@ -460,4 +460,52 @@ package tmk_pkg;
     return beats;
   endfunction
 
+  // Colour distance and weight lookup of the support weights
+  localparam int unsigned ColourDistanceBound = 3 * 255;
+  localparam int unsigned ColourDistanceWidth = $clog2(ColourDistanceBound + 1);
+  localparam int unsigned WeightIndexWidth = $clog2(WeightTableSize);
+
+  typedef logic [ColourDistanceWidth-1:0] colour_distance_t;
+
+  typedef struct packed {
+    logic [7:0] y;
+    logic [7:0] u;
+    logic [7:0] v;
+  } tmk_colour_t;
+
+  function automatic tmk_colour_t tmk_colour(input logic [7:0] y, input logic [7:0] u,
+                                             input logic [7:0] v);
+    tmk_colour_t colour;
+    colour.y = y;
+    colour.u = u;
+    colour.v = v;
+    return colour;
+  endfunction
+
+  // Absolute difference of two samples, widened to the distance sum
+  function automatic colour_distance_t tmk_absolute_difference(input logic [7:0] a,
+                                                               input logic [7:0] b);
+    logic [7:0] difference;
+    difference = (a > b) ? a - b : b - a;
+    return colour_distance_t'(difference);
+  endfunction
+
+  // Manhattan distance in YUV
+  function automatic colour_distance_t tmk_colour_distance(input tmk_colour_t a,
+                                                           input tmk_colour_t b);
+    return tmk_absolute_difference(a.y, b.y) + tmk_absolute_difference(a.u, b.u) +
+        tmk_absolute_difference(a.v, b.v);
+  endfunction
+
+  // Weight code of a shifted distance, 0 past the end of the table
+  function automatic wcode_t tmk_weight_code(input colour_distance_t sum, input logic [2:0] shift,
+                                             input wcode_t [WeightTableSize-1:0] table_codes);
+    colour_distance_t distance;
+    distance = sum >> shift;
+    if (distance < colour_distance_t'(WeightTableSize)) begin
+      return table_codes[WeightIndexWidth'(distance)];
+    end
+    return '0;
+  endfunction
+
 endpackage
