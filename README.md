@@ -255,7 +255,7 @@ by the window sizes in `tmk_pkg`, which no top-level parameter sets, and at
 need about 16 GB. The weight generator of `tmk_cwgt` had 61,601 cells after
 the flow's synthesis as one module, so it is split into `tmk_cwgt_vweight`
 and `tmk_cwgt_hweight`. The flow's synthesis has not been run on the two
-parts, and `make synth` maps them to 33,282 and 22,337 cells.
+parts, and `make synth` maps them to 33,215 and 22,282 cells.
 `tmk_post` whole is above 40,000 cells (the disparity plane alone has 24,253
 after the flow's synthesis). `tmk_post_write` has 765 cells after `make synth
 UNIT=tmk_post_write` and has not been through the flow's synthesis. The other
@@ -305,7 +305,7 @@ touch the documents only.
   layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
   `tmk_tcache`, `tmk_post_median`, `tmk_post_plane` and `tmk_post_write`, all
   under 40,000 cells, the two weight parts of `tmk_cwgt` (`tmk_cwgt_vweight` and
-  `tmk_cwgt_hweight`, 33,282 and 22,337 cells by `make synth`), and `tmk_lbuf`
+  `tmk_cwgt_hweight`, 33,215 and 22,282 cells by `make synth`), and `tmk_lbuf`
   (52,931 cells with 104 macros), which no parameter brings under 40,000
   cells. The layout wrappers of the `tmk_tcache` parts in `syn/pnr/` copy two stage types
   of `tmk_tcache` by hand. The `tmk_vagg_lane` row is from the RTL before the
