@@ -157,7 +157,7 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
 
 The stage types of the tile cache (``tmk_tcache_entry_t`` and
 ``tmk_tcache_miss_t``) and the types between the parts of ``tmk_cwgt``
-(``tmk_center_px_t`` and ``tmk_vstep_t``) are in ``tmk_pkg`` with the
+(``tmk_centre_pixel_t`` and ``tmk_vstep_t``) are in ``tmk_pkg`` with the
 unit-boundary structs, so each part can be synthesized and laid out as its own
 top.
 

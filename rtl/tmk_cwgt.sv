@@ -43,21 +43,21 @@ module tmk_cwgt
       .word_ready_i (agg_word_ready_i)
   );
 
-  tmk_center_px_t center;
-  tmk_vstep_t     step;
-  tmk_hside_t     side;
+  tmk_centre_pixel_t centre;
+  tmk_vstep_t        step;
+  tmk_hside_t        side;
 
-  // Center pixel of the column
+  // Centre pixel of the column
   always_comb begin
-    center.y_left     = agg_col_i.word[HalfWindowSize].y_left;
-    center.u_left     = agg_col_i.word[HalfWindowSize].u_left;
-    center.v_left     = agg_col_i.word[HalfWindowSize].v_left;
-    center.inv_left   = agg_col_i.word[HalfWindowSize].inv_left;
-    center.inv_right  = agg_col_i.word[HalfWindowSize].inv_right;
-    center.xc         = agg_col_i.xc;
-    center.y          = agg_col_i.y;
-    center.phantom    = agg_col_i.phantom;
-    center.frame_last = agg_col_i.frame_last;
+    centre.y_left     = agg_col_i.word[HalfWindowSize].y_left;
+    centre.u_left     = agg_col_i.word[HalfWindowSize].u_left;
+    centre.v_left     = agg_col_i.word[HalfWindowSize].v_left;
+    centre.inv_left   = agg_col_i.word[HalfWindowSize].inv_left;
+    centre.inv_right  = agg_col_i.word[HalfWindowSize].inv_right;
+    centre.xc         = agg_col_i.xc;
+    centre.y          = agg_col_i.y;
+    centre.phantom    = agg_col_i.phantom;
+    centre.frame_last = agg_col_i.frame_last;
   end
 
   // Vertical weights, which own the column handshake
@@ -86,7 +86,7 @@ module tmk_cwgt
       .cfg_i        (cfg_i),
       .frame_start_i(frame_start_i),
       .frame_abort_i(frame_abort_i),
-      .center_i     (center),
+      .centre_i     (centre),
       .col_valid_i  (agg_col_valid_i),
       .col_ready_i  (agg_col_ready_o),
       .side_o       (side)

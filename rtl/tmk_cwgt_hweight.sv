@@ -11,18 +11,18 @@ module tmk_cwgt_hweight
 #(
     parameter tmk_cfg_t Cfg = TmkDefaultCfg
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
+    input  logic              clk_i,
+    input  logic              rst_ni,
     // Only the weight shift and table are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tmk_frame_cfg_t cfg_i,
+    input  tmk_frame_cfg_t    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           frame_start_i,
-    input  logic           frame_abort_i,
-    input  tmk_center_px_t center_i,
-    input  logic           col_valid_i,
-    input  logic           col_ready_i,
-    output tmk_hside_t     side_o
+    input  logic              frame_start_i,
+    input  logic              frame_abort_i,
+    input  tmk_centre_pixel_t centre_i,
+    input  logic              col_valid_i,
+    input  logic              col_ready_i,
+    output tmk_hside_t        side_o
 );
 
   localparam int unsigned Size = WindowSize;
@@ -64,17 +64,17 @@ module tmk_cwgt_hweight
 
   // Stage 1
   always_comb begin
-    new_entry.colour = tmk_colour(center_i.y_left, center_i.u_left, center_i.v_left);
-    new_entry.inv_left = center_i.inv_left;
-    new_entry.inv_right = center_i.inv_right;
-    new_entry.x = center_i.xc;
-    new_entry.y = center_i.y;
-    new_entry.phantom = center_i.phantom;
+    new_entry.colour = tmk_colour(centre_i.y_left, centre_i.u_left, centre_i.v_left);
+    new_entry.inv_left = centre_i.inv_left;
+    new_entry.inv_right = centre_i.inv_right;
+    new_entry.x = centre_i.xc;
+    new_entry.y = centre_i.y;
+    new_entry.phantom = centre_i.phantom;
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      column_last_q <= center_i.frame_last;
+      column_last_q <= centre_i.frame_last;
       for (int i = 0; i < Size - 1; i++) begin
         entry_q[i] <= entry_q[i+1];
       end

@@ -367,7 +367,7 @@ package tmk_pkg;
     logic       inv_right;
   } tmk_agg_word_t;
 
-  // One 31-row column of the aggregation ring for center row y (index 0 is y-15)
+  // One 31-row column of the aggregation ring for centre row y (index 0 is y-15)
   typedef struct packed {
     tmk_agg_word_t [WindowSize-1:0] word;
     logic [WindowSize-1:0]          row_valid;
@@ -377,7 +377,7 @@ package tmk_pkg;
     logic                           frame_last;
   } tmk_agg_col_t;
 
-  // Center pixel of one aggregation column, the input of the horizontal
+  // Centre pixel of one aggregation column, the input of the horizontal
   // weight window (tmk_cwgt_hweight)
   typedef struct packed {
     logic [7:0] y_left;
@@ -389,7 +389,7 @@ package tmk_pkg;
     coord_t     y;
     logic       phantom;
     logic       frame_last;
-  } tmk_center_px_t;
+  } tmk_centre_pixel_t;
 
   // ---------------------------------------------------------------------------
   // Aggregation streams
