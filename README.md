@@ -169,15 +169,15 @@ RTL of this tree unless the row says otherwise.
 | Functional cover bins of the test plan | 28 of 28 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and five mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 54 rows: 39 killed, 5 proved equivalent, 0 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
-| Whole design after synthesis, shipping configuration | 1,441,984 cells in all and 536,989 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,923 um2 with the RAM macros (before buffering); 1,661 s, peak 5.3 GB | none | `make synth` |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +953.9 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,726 endpoints failing | 0 | `make synth` |
+| Whole design after synthesis, shipping configuration | 1,441,772 cells in all and 536,777 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,912 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 1,675 s with two runs at a time beside other builds, peak 5.3 GB | none | `make synth` |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,729 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
-| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 9 min 44 s and 3.27 GB, vvp 1 min 14 s | every control output known | `make netlist-x` |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 7 min 37 s and 3.27 GB, vvp 1 min 3 s and 0.97 GB | every control output known | `make netlist-x` |
 | `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass | pass | `make netlist-test` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
-| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`) | none | `make synth UNIT=<module>` |
+| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` |
 
 ### Layout
 
@@ -347,7 +347,7 @@ touch the documents only.
   once. Its search stops at 2,000 paths for one pair of unit pins
   (`u_vagg` from `cfg_i` to `pkt_ready_o` reaches it), and a chain through such a
   pair is still found from the other units it passes. The run on this tree
-  took 1,778 s with a peak of 5.3 GB.
+  took 1,675 s with a peak of 5.3 GB.
 - The read-request skid buffers in `tmk_top` are cleared on an abort only, as
   `tmk_rd` is, so a frame start relies on finding no read at a client, in a
   skid or in `tmk_rd`. Assertions at the end of `tmk_top` check this at every
