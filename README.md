@@ -173,7 +173,7 @@ RTL of this tree unless the row says otherwise.
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,729 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
 | Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 7 min 37 s and 3.27 GB, vvp 1 min 3 s and 0.97 GB | every control output known | `make netlist-x` |
-| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass | pass | `make netlist-test` |
+| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 1,917 s beside other runs, largest step 2.05 GB (Verilator on `tmk_sel`), runs 33 s and 259 s | pass | `make netlist-test` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
@@ -198,8 +198,8 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_tcache_tag` (left cache) | | | | | | | not run | |
-| `tmk_tcache_data` (left cache, with its 16 macros) | | | | | | | not run | |
-| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, unit RTL unchanged since |
+| `tmk_tcache_data` (left cache, with its 16 macros) | 13,024 | 7,509 | 40.6% | +854.0 | +9.5 | 0 | pass | 94281d2, under the former layout wrapper, logic unchanged since |
+| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
@@ -207,14 +207,16 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_cwgt_hweight` | | | | | | | not run | |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_hagg_lane` with one group (total-weight lane of `tmk_hagg`) | | | | | | | not run | |
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
-| `tmk_post_median` (with its 10 macros) | | | | | | | not run | |
+| `tmk_post_median` (with its 10 macros), first attempt | 6,837 | 4,589 | 40.5% | +1,041.6 | −7.2 | 0 | fail (hold) | 94281d2 |
+| `tmk_post_median` (with its 10 macros), second attempt | 6,914 | 4,594 | 40.6% | +1,042.5 | +6.7 | 0 | pass | 85e7a84, unit RTL unchanged since |
 | `tmk_post_plane` (disparity plane) | | | | | | | not run | |
-| `tmk_post_write` | | | | | | | not run | |
+| `tmk_post_write` | 1,465 | 150 | 53.3% | +1,197.5 | +44.4 | 0 | pass | ea7328a |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_sel_finish` | 9,776 | 1,565 | 41.5% | +1,076 | +22.4 | 0 | pass | 149b802 |
+| `tmk_sel_finish` | 9,776 | 1,565 | 41.5% | +1,076 | +22.4 | 0 | pass | 149b802, before its two products shared one shift-add shape |
 
 "Unit RTL unchanged since" means that the source files of the unit and of
 every module it instantiates are the same in this tree, and that the SDC
@@ -223,11 +225,22 @@ differs at most in the parameters of other units. Since 591bf05 the package
 `UNIQUENESS`), which widens the configuration input of every unit that takes
 it and changes no logic outside `tmk_regs` and `tmk_sel`. It also holds the
 plane count and the plane indices of `tmk_post`, which only `tmk_post` and
-`tmk_post_write` read, and the stage types of the tile cache, which only
-`tmk_tcache` and its parts read. The two step types between the parts of
-`tmk_cwgt` are there too, as are names for the widths of the uniqueness ratio
-and the confidence gain, which keep their values. A commit in the RTL column
-is the commit of the clone that ran the layout.
+`tmk_post_write` read, the stage types and bank count of the tile cache, which
+only `tmk_tcache` and its parts read, the step types between the parts of
+`tmk_cwgt` and the colour-distance and weight-lookup functions that its two
+weight parts share, and names for the widths of the uniqueness ratio and the
+confidence gain, which keep their values. The tile-cache parts `tmk_tcache_data`
+and `tmk_tcache_miss` were laid out under layout wrappers that gave them the
+stage types now in `tmk_pkg`, field for field. The change of `tmk_tcache` that
+moved the types was proved equivalent by Yosys induction for both caches, with
+the RAMs as black boxes, and was not laid out again. A commit in the RTL
+column is the commit of the clone that ran the layout. Since 85e7a84 the
+configuration keeps 20 ps of hold margin at the clock-tree repair
+(`HOLD_SLACK_MARGIN`), because the flow's repair after global routing is
+skipped and the routed wires took the first `tmk_post_median` run 7.2 ps
+below 0 at BC (a flop into the write data of a 128x64 macro, whose clock
+arrives 45 ps after the flop's). Rows from before that commit met hold
+without the margin.
 
 `tmk_cwgt` is laid out as its three parts, `tmk_cwgt_census`,
 `tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as its parts
@@ -243,34 +256,30 @@ PNR_UNIT=tmk_tcache_tag`, and likewise `tmk_tcache_miss` and
 of their own, so they run under the layout wrapper `tmk_tcache_fifo_layout` in
 `syn/pnr/`. `tmk_lbuf` is 98% macro area, so it takes a core utilization of
 60% instead of the shared 40%. Its floorplan at 60%, with all 104 macros
-placed, was taken through the flow's floorplan step only.
+placed, was taken through the flow's floorplan step only. `tmk_post_write` is
+so small that the flow's floorplan rounds its core up to 53% utilization.
 
-Rows marked "not run" have no layout. After the flow's synthesis
-`tmk_lbuf` has 52,931 cells with its 104 macros, above the 40,000 cells that
-one run holds. No parameter brings it under that, because its logic is sized
-by the window sizes in `tmk_pkg`, which no top-level parameter sets, and at
-1.8 GB plus 0.27 GB per thousand routed components its detailed routing would
-need about 16 GB. The weight generator of `tmk_cwgt` had 61,601 cells after
-the flow's synthesis as one module, so it is split into `tmk_cwgt_vweight`
-and `tmk_cwgt_hweight`. The flow's synthesis has not been run on the two
-parts, and `make synth` maps them to 33,215 and 22,282 cells.
-`tmk_post` whole is above 40,000 cells (the disparity plane alone has 24,253
-after the flow's synthesis). `tmk_post_write` has 765 cells after `make synth
-UNIT=tmk_post_write` and has not been through the flow's synthesis. The other
-parts marked "not run" are below 40,000 cells after the flow's synthesis
-(`tmk_tcache_tag` 36,501, `tmk_post_plane` 24,253,
-`tmk_tcache_fifo_layout` 20,969, `tmk_tcache_data` 12,629 with its
-macros, `tmk_post_median` 6,555 with its macros) and have not been run. The
-figures of the two tile-cache parts were taken under layout wrappers that
-gave them the same parameters and types. The whole-block area, the sum of
-the unit layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen
-times, is therefore not formed. The sum of the synthesized units is in the
+Rows marked "not run" have no layout. They are below 40,000 cells after the
+flow's synthesis (`tmk_tcache_tag` 36,526, `tmk_post_plane` 24,253 and
+`tmk_tcache_fifo_layout` 20,969) or after `make synth` (`tmk_cwgt_vweight`
+33,215, `tmk_cwgt_hweight` 22,282 and the total-weight lane 9,144), except
+`tmk_lbuf` with 52,931 cells and its 104 macros. No parameter brings
+`tmk_lbuf` under 40,000 cells, because its logic is sized by the window sizes
+in `tmk_pkg`, which no top-level parameter sets, and at 1.8 GB plus 0.27 GB
+per thousand routed components its detailed routing would need about 16 GB,
+so it can run only alone on this machine. Runs took 10 minutes
+(`tmk_post_write`) to 2 hours 37 minutes (`tmk_tcache_data`, beside other
+builds at a load of 15 to 25). The whole-block area, the sum of the unit
+layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen times and
+`tmk_tcache` twice, plus the glue of `tmk_vagg`, `tmk_hagg` and `tmk_top` from
+`make synth` (17,303, 18,982 and 14,256 cells, 2,702.5, 2,841.7 and 2,313.1
+um2), is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
 
 `.ci/run` passed on a clean clone of e7647ff with an empty HOME in 1,704 s,
 with no other build beside it (lint 275 s, elab 379 s, formal 797 s, test
-1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). Later commits
-touch the documents only.
+1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). It has not been
+run on this tree.
 
 ## Known issues
 
@@ -298,34 +307,42 @@ touch the documents only.
   normalized sums, an unrounded parabola) were taken at the earlier reset
   value, with the uniqueness test off, and were not rerun.
 - Layout closure is shown for part of the block only, and the whole-block area
-  is not formed. Every run so far passes: `tmk_regs`, `tmk_rd`, `tmk_mesh`,
+  is not formed. Passing runs cover `tmk_regs`, `tmk_rd`, `tmk_mesh`,
   `tmk_remap`, `tmk_vagg_lane`, `tmk_hagg_lane`, the four parts of `tmk_sel`,
-  and of the last four units `tmk_cwgt_census`, `tmk_post_lr` and
-  `tmk_tcache_miss`. No unit has used its two attempts. Still without a
-  layout are `tmk_tcache_tag`, `tmk_tcache_data`, the sample FIFOs of
-  `tmk_tcache`, `tmk_post_median`, `tmk_post_plane` and `tmk_post_write`, all
-  under 40,000 cells, the two weight parts of `tmk_cwgt` (`tmk_cwgt_vweight` and
-  `tmk_cwgt_hweight`, 33,215 and 22,282 cells by `make synth`), and `tmk_lbuf`
-  (52,931 cells with 104 macros), which no parameter brings under 40,000
-  cells. The `tmk_vagg_lane` row is from the RTL before the
-  lane index became a port, and has not been rerun. Under the load of this
-  machine a 10,000-cell part took 50 to 100 minutes. `tmk_vagg_lane` missed
-  hold at the clock tree on its first attempt (port-to-flop paths of the right
-  census window, with the port delays taken from the clock port), which the
-  SDC fixed by taking port delays from the clock at a flop of the unit. The
-  detailed routing of `tmk_vagg_lane` and of `tmk_regs` was stopped by the
-  kernel's memory killer while other jobs ran and was rerun from the saved
-  global route of the same run, and `tmk_mesh` and `tmk_remap` were resumed
-  the same way after a stop. `tmk_mesh` closes hold at the fast corner by
-  2.2 ps. Every run skips the flow's incremental repair after global routing
+  and of the last four units `tmk_cwgt_census`, `tmk_post_lr`,
+  `tmk_post_median`, `tmk_post_write`, `tmk_tcache_data` and `tmk_tcache_miss`.
+  `tmk_post_median` missed hold at BC by 7.2 ps on its first attempt and passed
+  on its second, with the hold margin of the clock-tree repair. No other unit
+  has used an attempt that failed. Still without a layout are `tmk_tcache_tag`
+  and the sample FIFOs of `tmk_tcache`, `tmk_post_plane`, the two weight parts
+  of `tmk_cwgt`, the total-weight lane of `tmk_hagg` (`tmk_hagg_lane` with one
+  group) and `tmk_lbuf`, which can run only alone on this machine. `tmk_regs`
+  and `tmk_sel_finish` changed after their rows (named widths, and one
+  shift-add shape for both products of `tmk_sel_finish`) and have not been laid
+  out again. The `tmk_vagg_lane` row is from the RTL before the lane index
+  became a port, and has not been rerun. Under the load of this machine
+  parts of 7,000 to 13,000 cells took 50 minutes to 2 hours 37 minutes. `tmk_vagg_lane`
+  missed hold at the clock tree on its first attempt (port-to-flop paths of the
+  right census window, with the port delays taken from the clock port), which
+  the SDC fixed by taking port delays from the clock at a flop of the unit. The
+  detailed routing of `tmk_vagg_lane` and of an earlier `tmk_regs` run was
+  stopped by the kernel's memory killer while other jobs ran and was rerun from
+  the saved global route of the same run, and `tmk_mesh` and `tmk_remap` were
+  resumed the same way after a stop. `tmk_mesh` closes hold at the fast corner
+  by 2.2 ps. Every run skips the flow's incremental repair after global routing
   (`SKIP_INCREMENTAL_REPAIR`), which avoids a failure of this flow version in
   detailed routing (DRT-9419) after a far-missed clock, so timing after global
-  routing is not repaired again.
+  routing is not repaired again. The layout of `tmk_post_write` and the other
+  parts times each part from its ports with the shared port budget, so a
+  combinational path that crosses from one part of a unit to another (for
+  example from `axi_aw_ready_i` through `tmk_post_write` to the packers) is
+  timed end to end only by `make synth`.
 - The whole-design timing of `make synth` has no placement, so it leaves out
   wire load, the routing between units and the clock tree across units. It
   times setup and reset recovery at the slow corner only, with no hold check. Buffering
-  resizes no gate. The worst paths are one-cycle paths from the shadow
-  configuration flops of `tmk_regs`.
+  resizes no gate. The worst path lies inside `tmk_vagg`, and the worst paths
+  between units are one-cycle paths from the shadow configuration flops of
+  `tmk_regs`.
 - `make netlist-test` runs the whole netlist in Verilator, which gives no X
   propagation and no timing, with cell models written from the Liberty
   functions. Each part module runs as a Verilator library behind the wrapper
@@ -419,3 +436,27 @@ touch the documents only.
 - The census ring reads one column every two cycles at every level count, and
   at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
+- Some checks added to the harness are weaker than they look. The phantom
+  sweeps (`phantom_abort_sweep`, `phantom_reset_sweep`) place their points by
+  the timeline of a 16 by 16 frame with ideal memory as measured on this RTL
+  (last W beat 1,411 cycles after START); if the latency changes, the points
+  can miss the 15 phantom column steps without failing. The check that no
+  read is outstanding when a frame ends normally passes with a wide margin in
+  every test, because reads end thousands of cycles before the last B. The
+  specification gives no bound from an error response or ABORT to the last
+  new AWVALID, so that delay is not checked to the cycle. EXOKAY responses
+  end the frame as SLVERR and are tested, but the error-recovery cover bins do
+  not count them.
+- `tools/mutants_draw.py` never offers lines of `tmk_pkg`, so the colour
+  distance, the weight lookup and the burst-length function there are outside
+  any future draw. m043 reaches the colour distance only because it followed
+  its line when the function moved into the package.
+- `tmk_cwgt` copies the fields of the vertical step and of the centre word
+  into `tmk_col_pkt_t` and `tmk_centre_pixel_t` one by one, so a field added to
+  one struct and not the other is caught by lint (an undriven field) rather
+  than by the compiler. `tmk_cwgt_hweight` has no valid of its own and
+  advances on the column handshake of `tmk_cwgt_vweight`. `tmk_post_write`
+  raises no AW during an abort only because the plane packers offer no burst
+  then, which an assertion at its end checks. `tmk_tcache` stops elaboration
+  at any cache geometry other than the default, because its stage types in
+  `tmk_pkg` are sized from `TmkDefaultCfg`.
