@@ -104,8 +104,7 @@ At the throughput limit of 8.5 cycles per output pixel (section "Throughput
 and latency") a 1280 by 800 frame takes 8.7 M cycles, so 30 frames per second
 need at least 261 MHz, and at 400 MHz a frame takes 21.8 ms. One frame with
 radial meshes and random memory latency took 8.07 cycles a pixel, which is
-48.4 frames per second at 400 MHz (``make full-frame``, on the tree before the
-read-path assertions and the line counts of ``tmk_top``).
+48.4 frames per second at 400 MHz (``make full-frame``).
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
@@ -386,8 +385,8 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - 245,433.5
      - 981,734
    * - Area after synthesis with the macros, um2
-     - 455,923
-     - 1,823,692
+     - 455,912
+     - 1,823,648
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
@@ -556,8 +555,8 @@ Synthesis and layout
 ``make synth`` maps the whole design at the shipping configuration with the
 RAM macros, buffers each unit, links the units under ``tmk_top`` and times the
 result at the slow corner against ``syn/pnr/constraint.sdc`` with no
-placement. It gives 1,441,984 cells (536,989 distinct, because the sixteen
-lanes of each pass are one module), 455,923 um2 before buffering and +953.9 ps
+placement. It gives 1,441,772 cells (536,777 distinct, because the sixteen
+lanes of each pass are one module), 455,912 um2 before buffering and +967.8 ps
 of worst setup and recovery slack, with no combinational path from an input to
 an output through more than one unit. ``make synth UNIT=<module>``
 does the same for one unit.
@@ -576,9 +575,11 @@ and the write manager ``tmk_post_write``. The tile cache goes as
 ``tmk_tcache_tag``, ``tmk_tcache_miss`` and ``tmk_tcache_data``, with its two
 FIFOs under a layout wrapper in ``syn/pnr/``. ``tmk_regs``, ``tmk_rd``,
 ``tmk_mesh``, ``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, the four
-parts of ``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr`` and
-``tmk_tcache_miss`` pass. The other parts of ``tmk_tcache``, ``tmk_cwgt`` and
-``tmk_post``, and ``tmk_lbuf``, have no layout yet. The README gives the
+parts of ``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr``,
+``tmk_post_median``, ``tmk_post_write``, ``tmk_tcache_data`` and
+``tmk_tcache_miss`` pass. ``tmk_tcache_tag``, the FIFOs of ``tmk_tcache``,
+``tmk_post_plane``, the two weight parts of ``tmk_cwgt``, the total-weight
+lane of ``tmk_hagg`` and ``tmk_lbuf`` have no layout yet. The README gives the
 figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
 ``tmk_sel`` outside their lanes and parts, the routing between units and the
 clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are

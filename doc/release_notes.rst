@@ -139,14 +139,15 @@ names an earlier one.
      - ``make mutants``
    * - Whole design with the RAM macros, slow corner at 2,500 ps, no placement
      - no negative slack, no combinational path through two units
-     - 1,441,984 cells, 455,923 um2, +953.9 ps, 0 paths
+     - 1,441,772 cells, 455,912 um2, +967.8 ps, 0 paths
      - ``make synth``
    * - Layout of each unit at 2,500 ps
      - every net routed, no DRC violation, no negative setup or hold slack
-     - met by every run: 10 units, lanes and parts before, and
-       ``tmk_cwgt_census``, ``tmk_post_lr``, ``tmk_tcache_miss`` and the
-       ``tmk_sel_finish`` rerun in this tree. Other parts of ``tmk_tcache``,
-       ``tmk_cwgt``, ``tmk_post`` and ``tmk_lbuf`` have no layout
+     - met by 10 units, lanes and parts, and of the last four units by
+       ``tmk_cwgt_census``, ``tmk_post_lr``, ``tmk_post_median`` (second
+       attempt), ``tmk_post_write``, ``tmk_tcache_data`` and
+       ``tmk_tcache_miss``. The other parts of ``tmk_tcache``, ``tmk_cwgt``
+       and ``tmk_post``, and ``tmk_lbuf``, have no layout
      - ``make pnr PNR_UNIT=<unit>``, figures and trees in the README
    * - Synthesized netlist out of reset from an unknown state in Icarus
      - every control output known
@@ -168,8 +169,10 @@ The README's known issues give the reason and the figures of each line below.
   ``UNIQUENESS`` was chosen on a tuning scene set, which meets the limit at
   every setting of its grid, and the miss does not come from quantization.
 * Parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post`` have no layout yet,
-  and ``tmk_lbuf`` has none because it is above what one run holds and no
-  parameter shrinks it. The whole-block layout area is therefore not formed.
+  and ``tmk_lbuf`` has none because it is above 40,000 cells, no parameter
+  shrinks it, and its routing can run only alone on this machine. The rows of
+  ``tmk_regs`` and ``tmk_sel_finish`` are from before small changes of their
+  RTL. The whole-block layout area is therefore not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
 * The top-level test of the netlist runs in Verilator, with no X propagation
@@ -189,5 +192,9 @@ The README's known issues give the reason and the figures of each line below.
   ``unit-regs`` only.
 * The column-cyclic horizontal window does not make the lane smaller, and power
   was not measured.
+* Some new harness checks are weaker than they look: the phantom-step sweeps
+  depend on the measured frame timeline, the check for reads outstanding at a
+  normal frame end passes with a wide margin, and EXOKAY is not counted by the
+  error cover bins. Lines of ``tmk_pkg`` are never drawn as mutants.
 * At 32 levels or fewer ``tmk_sel`` and ``tmk_post`` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
