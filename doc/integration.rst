@@ -386,7 +386,7 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - 981,734
    * - Area after synthesis with the macros, um2
      - 455,912
-     - 1,823,648
+     - 1,823,650
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
