@@ -170,9 +170,8 @@ The README's known issues give the reason and the figures of each line below.
   every setting of its grid, and the miss does not come from quantization.
 * Parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post`` have no layout yet,
   and ``tmk_lbuf`` has none because it is above 40,000 cells, no parameter
-  shrinks it, and its routing can run only alone on this machine. The rows of
-  ``tmk_regs`` and ``tmk_sel_finish`` are from before small changes of their
-  RTL. The whole-block layout area is therefore not formed.
+  shrinks it, and its routing can run only alone on this machine. The row of
+  ``tmk_regs`` is from before a small change of its RTL. The whole-block layout area is therefore not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
 * The top-level test of the netlist runs in Verilator, with no X propagation

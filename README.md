@@ -216,7 +216,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_sel_finish` | 9,776 | 1,565 | 41.5% | +1,076 | +22.4 | 0 | pass | 149b802, before its two products shared one shift-add shape |
+| `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | ea7328a |
 
 "Unit RTL unchanged since" means that the source files of the unit and of
 every module it instantiates are the same in this tree, and that the SDC
@@ -317,9 +317,7 @@ run on this tree.
   and the sample FIFOs of `tmk_tcache`, `tmk_post_plane`, the two weight parts
   of `tmk_cwgt`, the total-weight lane of `tmk_hagg` (`tmk_hagg_lane` with one
   group) and `tmk_lbuf`, which can run only alone on this machine. `tmk_regs`
-  and `tmk_sel_finish` changed after their rows (named widths, and one
-  shift-add shape for both products of `tmk_sel_finish`) and have not been laid
-  out again. The `tmk_vagg_lane` row is from the RTL before the lane index
+  changed after its row (named widths) and has not been laid out again. The `tmk_vagg_lane` row is from the RTL before the lane index
   became a port, and has not been rerun. Under the load of this machine
   parts of 7,000 to 13,000 cells took 50 minutes to 2 hours 37 minutes. `tmk_vagg_lane`
   missed hold at the clock tree on its first attempt (port-to-flop paths of the
