@@ -143,7 +143,8 @@ names an earlier one.
      - ``make synth``
    * - Layout of each unit at 2,500 ps
      - every net routed, no DRC violation, no negative setup or hold slack
-     - met by 10 units, lanes and parts, and of the last four units by
+     - met by 10 units, lanes and parts (``tmk_regs`` and ``tmk_sel_finish``
+       on this tree), and of the last four units by
        ``tmk_cwgt_census``, ``tmk_post_lr``, ``tmk_post_median`` (second
        attempt), ``tmk_post_write``, ``tmk_tcache_data`` and
        ``tmk_tcache_miss``. The other parts of ``tmk_tcache``, ``tmk_cwgt``
@@ -170,8 +171,8 @@ The README's known issues give the reason and the figures of each line below.
   every setting of its grid, and the miss does not come from quantization.
 * Parts of ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post`` have no layout yet,
   and ``tmk_lbuf`` has none because it is above 40,000 cells, no parameter
-  shrinks it, and its routing can run only alone on this machine. The row of
-  ``tmk_regs`` is from before a small change of its RTL. The whole-block layout area is therefore not formed.
+  shrinks it, and its routing can run only alone on this machine. The
+  whole-block layout area is therefore not formed.
 * The whole-design timing has no placement, checks no hold and resizes no
   gate, and its search stops at 2,000 paths for one pair of unit pins.
 * The top-level test of the netlist runs in Verilator, with no X propagation

@@ -193,7 +193,7 @@ logic cells and macros, without fill, tap and decap cells.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | 19,449 | 2,706 | 44.3% | +699.6 | +35.1 | 0 | pass | 591bf05, before the FLOOR field and the reset value 0x0001 of `UNIQUENESS` |
+| `tmk_regs` | 20,673 | 2,760 | 44.3% | +513.9 | +36.0 | 0 | pass | ea7328a |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
@@ -317,17 +317,18 @@ run on this tree.
   and the sample FIFOs of `tmk_tcache`, `tmk_post_plane`, the two weight parts
   of `tmk_cwgt`, the total-weight lane of `tmk_hagg` (`tmk_hagg_lane` with one
   group) and `tmk_lbuf`, which can run only alone on this machine. `tmk_regs`
-  changed after its row (named widths) and has not been laid out again. The `tmk_vagg_lane` row is from the RTL before the lane index
-  became a port, and has not been rerun. Under the load of this machine
-  parts of 7,000 to 13,000 cells took 50 minutes to 2 hours 37 minutes. `tmk_vagg_lane`
-  missed hold at the clock tree on its first attempt (port-to-flop paths of the
-  right census window, with the port delays taken from the clock port), which
-  the SDC fixed by taking port delays from the clock at a flop of the unit. The
-  detailed routing of `tmk_vagg_lane` and of an earlier `tmk_regs` run was
-  stopped by the kernel's memory killer while other jobs ran and was rerun from
-  the saved global route of the same run, and `tmk_mesh` and `tmk_remap` were
-  resumed the same way after a stop. `tmk_mesh` closes hold at the fast corner
-  by 2.2 ps. Every run skips the flow's incremental repair after global routing
+  and `tmk_sel_finish` were laid out again on this tree. The `tmk_vagg_lane`
+  row is from the RTL before the lane index became a port, and has not been
+  rerun. Under the load of this machine parts of 7,000 to 13,000 cells took 50
+  minutes to 2 hours 37 minutes. `tmk_vagg_lane` missed hold at the clock tree
+  on its first attempt (port-to-flop paths of the right census window, with the
+  port delays taken from the clock port), which the SDC fixed by taking port
+  delays from the clock at a flop of the unit. The detailed routing of
+  `tmk_vagg_lane` and of an earlier `tmk_regs` run was stopped by the kernel's
+  memory killer while other jobs ran and was rerun from the saved global route
+  of the same run, and `tmk_mesh` and `tmk_remap` were resumed the same way
+  after a stop. `tmk_mesh` closes hold at the fast corner by 2.2 ps. Every run
+  skips the flow's incremental repair after global routing
   (`SKIP_INCREMENTAL_REPAIR`), which avoids a failure of this flow version in
   detailed routing (DRT-9419) after a far-missed clock, so timing after global
   routing is not repaired again. The layout of `tmk_post_write` and the other
