@@ -91,7 +91,8 @@ def check_cover_points(logs, run):
     totals, problems, most_reads = defaultdict(int), [], 0
     fields = {"ar_stalls": r"stalls AR (\d+)", "aw_stalls": r"AW (\d+) W", "w_stalls": r" W (\d+);",
               "interleaved": r"(\d+) interleaved", "reordered": r"(\d+) bursts completed ahead",
-              "w_before_aw": r"(\d+) W beats ahead", "page_splits": r"(\d+) bursts ending on a 4 KB",
+              "w_before_aw": r"(\d+) W beats ahead", "disparity_splits": r"(\d+) disparity and \d+ confidence bursts",
+              "confidence_splits": r"(\d+) confidence bursts ending on a 4 KB",
               "errors": r"(\d+) error responses"}
     errors_by_test = {}
     for name in run:
@@ -119,7 +120,8 @@ def check_cover_points(logs, run):
         ("R beats of two bursts interleaved", totals["interleaved"] > 0),
         ("burst completing before an older one", totals["reordered"] > 0),
         (f"reads outstanding at once (most {most_reads} of 16)", most_reads >= 2),
-        ("write burst ending on a 4 KB boundary inside a row", totals["page_splits"] > 0),
+        ("write burst ending on a 4 KB boundary inside a row, in each plane",
+         min(totals["disparity_splits"], totals["confidence_splits"]) > 0),
         ("error response given in every err_* test",
          bool([n for n in run if n.startswith("err_")]) and
          all(errors_by_test.get(n, 0) > 0 for n in run if n.startswith("err_"))),
