@@ -122,11 +122,11 @@ names an earlier one.
      - ``make full-frame``
    * - Lines and branches reached per unit
      - 90%
-     - 100% of lines, 100% of branches but 98.3% in ``tmk_cwgt``
+     - 100% of lines, 100% of branches but 98.5% in ``tmk_cwgt``
      - ``make coverage``
    * - Cover bins of the test plan
      - every bin
-     - 28 of 28
+     - 30 of 30
      - ``make coverage``
    * - Proofs
      - every property proved
