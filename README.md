@@ -452,6 +452,10 @@ tree had not finished when this was written.
   new AWVALID, so that delay is not checked to the cycle. EXOKAY responses
   end the frame as SLVERR and are tested, but the error-recovery cover bins do
   not count them.
+- The reference model's own test includes a wall-clock check (a 1280x96 frame
+  at 128 levels in under 20 s), which failed at 25.06 s when `.ci/run` shared
+  the machine with two layout runs and takes about 2 s alone. CI on a loaded
+  machine can therefore fail on time alone.
 - `tools/mutants_draw.py` never offers lines of `tmk_pkg`, so the colour
   distance, the weight lookup and the burst-length function there are outside
   any future draw. m043 reaches the colour distance only because it followed
