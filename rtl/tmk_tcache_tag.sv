@@ -10,7 +10,7 @@ module tmk_tcache_tag
 #(
     parameter  tmk_cfg_t    Cfg         = TmkDefaultCfg,
     parameter  logic        Right       = 1'b0,
-    parameter  int unsigned FifoDepth   = 64,
+    parameter  int unsigned FifoDepth   = Cfg.LeftFifoDepth,
     parameter  type         entry_t     = tmk_tcache_entry_t,
     parameter  type         miss_t      = tmk_tcache_miss_t,
     localparam int unsigned Banks       = CacheBanks,

@@ -49,16 +49,9 @@ ifeq ($(UNIT),tmk_post_median)
 export VERILOG_TOP_PARAMS = FifoDepth 6
 endif
 
-# The parts of tmk_tcache with the depths that the left tile cache gives them.
-# Their stage types default to the package types. The two sample FIFOs have
-# no module of their own, so they are laid out under a wrapper in this
-# folder, which is in no RTL file list.
-ifeq ($(UNIT),tmk_tcache_tag)
-export VERILOG_TOP_PARAMS = FifoDepth 64
-endif
-ifeq ($(UNIT),tmk_tcache_miss)
-export VERILOG_TOP_PARAMS = QueueDepth 4
-endif
+# The parts of tmk_tcache default to the depths and stage types of the left
+# tile cache. The two sample FIFOs have no module of their own, so they are
+# laid out under a wrapper in this folder, which is in no RTL file list.
 ifeq ($(UNIT),tmk_tcache_fifo_layout)
 export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/$(UNIT).sv
 endif
