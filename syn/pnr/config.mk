@@ -49,6 +49,14 @@ ifeq ($(UNIT),tmk_post_median)
 export VERILOG_TOP_PARAMS = FifoDepth 6
 endif
 
+# The total-weight lane of tmk_hagg is tmk_hagg_lane with one group. It goes
+# by a name of its own here, so that its run folder and results are apart from
+# those of the sixteen disparity lanes.
+ifeq ($(UNIT),tmk_hagg_weight_lane)
+export DESIGN_NAME = tmk_hagg_lane
+export VERILOG_TOP_PARAMS = Groups 1
+endif
+
 # The parts of tmk_tcache default to the depths and stage types of the left
 # tile cache. The two sample FIFOs have no module of their own, so they are
 # laid out under a wrapper in this folder, which is in no RTL file list.
