@@ -1,9 +1,9 @@
 // Unit tests of the reference model and the renderer, values worked out by hand
 #include <algorithm>
-#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <ctime>
 #include <functional>
 #include <limits>
 #include <string>
@@ -1269,6 +1269,8 @@ void test_accuracy_checks() {
 }
 
 // Speed of a 1280x96 frame at 128 levels
+// We time the process's CPU time rather than the wall clock, because CI shares the
+// machine with layout runs and the wall-clock figure grows with their load.
 void test_speed() {
   tmk::SceneParams params;
   params.width = 1280;
@@ -1277,10 +1279,12 @@ void test_speed() {
   params.supersample = 1;
   tmk::StereoFrame scene = tmk::render_scene(params);
   tmk::Config config = tmk::Config::for_frame(1280, 96, 128);
-  auto start = std::chrono::steady_clock::now();
+  std::clock_t start = std::clock();
   tmk::FrameResult result = tmk::run_source(config, tmk::source_from_scene(scene));
-  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-  std::printf("  1280x96 at 128 levels: %.2f s\n", seconds);
+  std::clock_t end = std::clock();
+  CHECK(start != std::clock_t(-1) && end != std::clock_t(-1));
+  double seconds = double(end - start) / CLOCKS_PER_SEC;
+  std::printf("  1280x96 at 128 levels: %.2f s of CPU time\n", seconds);
   CHECK(result.ran);
   CHECK(seconds < 20.0);
 }
