@@ -2,7 +2,8 @@
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
 Verification code and the lines that only it reads are never offered, because
-no test of the product can see a fault in them.
+no test of the product can see a fault in them. From a package, only the bodies
+of its functions are offered.
 """
 import argparse
 import pathlib
@@ -19,6 +20,11 @@ UNITS = list(TESTS)
 # tmk_credit_fifo.sv goes with vagg, whose only row was drawn before the file existed, so
 # that no earlier draw changes. An empty unit in --shared leaves a file out.
 SHARED = {"tmk_fifo.sv": "sel", "tmk_credit_fifo.sv": "vagg"}
+# Package functions and the unit whose test runs their rows. tmk_burst_beats is also
+# called by mesh and goes with post, whose testbench places bases near 4 KB boundaries.
+# A --shared entry for the package file overrides this table.
+FUNCTIONS = {"tmk_burst_beats": "post", "tmk_colour": "cwgt", "tmk_absolute_difference": "cwgt",
+             "tmk_colour_distance": "cwgt", "tmk_weight_code": "cwgt"}
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 CONTROL_WORDS = re.compile(
@@ -30,6 +36,9 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
 CHECK_BLOCK = re.compile(r"\bbegin\s*:\s*gen_\w*check")
 DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t)\b[^=]*;")
 PROPERTY = re.compile(r"\b(assert|assume|cover|property)\b")
+PACKAGE = re.compile(r"^\s*package\b")
+FUNCTION = re.compile(r"^\s*function\b.*?\b([A-Za-z_]\w*)\s*\(")
+ENDFUNCTION = re.compile(r"^\s*endfunction\b")
 ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\.\[\]:+\-\s']*?\s(<=|=)\s")
 
 
@@ -210,6 +219,27 @@ def unit_of(path):
     return None
 
 
+def line_units(path, lines):
+    """Unit of each line, or None for a line that is never offered."""
+    if not any(PACKAGE.match(text) for text in lines):
+        return [unit_of(path)] * len(lines)
+    units = []
+    function = None
+    for text in lines:
+        header = FUNCTION.match(text)
+        if header:
+            function = header.group(1)
+            if path.name not in SHARED and function not in FUNCTIONS:
+                sys.exit(f"mutants_draw: function {function} of {path} has no unit in FUNCTIONS")
+        if function is None:
+            units.append(None)
+        else:
+            units.append(unit_of(path) if path.name in SHARED else FUNCTIONS[function])
+        if ENDFUNCTION.match(text):
+            function = None
+    return units
+
+
 def read_table():
     if not TABLE.exists():
         return []
@@ -265,15 +295,18 @@ def main():
 
     # Candidate lines with at least one applicable fault
     candidates = {"control": [], "data": []}
+    unit_at = {}
     for path in sorted(pathlib.Path("rtl").glob("tmk_*.sv")):
-        unit = unit_of(path)
-        if unit not in units or (files is not None and str(path) not in files):
+        if files is not None and str(path) not in files:
             continue
         lines = path.read_text().splitlines()
+        units_of_lines = line_units(path, lines)
+        if not set(units_of_lines) & set(units):
+            continue
         verification = verification_lines(lines)
         reads = product_reads(lines, verification)
         for number, text in enumerate(lines, start=1):
-            if verification[number - 1]:
+            if units_of_lines[number - 1] not in units or verification[number - 1]:
                 continue
             if (SKIP.search(text) or DECLARATION.match(text) or not text.strip()
                     or (str(path), str(number)) in taken):
@@ -285,6 +318,7 @@ def main():
             if operators(text):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 candidates[kind].append(f"{path}:{number}")
+                unit_at[f"{path}:{number}"] = units_of_lines[number - 1]
 
     work = pathlib.Path("build/mutants")
     work.mkdir(parents=True, exist_ok=True)
@@ -309,7 +343,7 @@ def main():
         file_name, number = location.rsplit(":", 1)
         text = pathlib.Path(file_name).read_text().splitlines()[int(number) - 1]
         name, mutated = random.Random(f"{arguments.seed}:{location}").choice(operators(text))
-        unit = unit_of(pathlib.Path(file_name))
+        unit = unit_at[location]
         new_rows.append({
             "id": f"m{next_id:03d}", "unit": unit, "file": file_name, "line": number,
             "kind": kind, "old": text.strip(), "new": mutated.strip(),
