@@ -334,3 +334,20 @@ that every single-port line-buffer bank has a read slot and a write slot per
 pixel. Only ``G = 8`` has a throughput target. At smaller ``G`` a unit may hold
 off its input while its own buffers are busy. A stall anywhere in the engine
 holds the whole engine, and the rings and FIFOs upstream absorb it.
+
+Known limits
+============
+
+``tmk_cwgt`` copies the fields of the vertical step and of the centre word into
+``tmk_col_pkt_t`` and ``tmk_centre_pixel_t`` one by one. A field added to one
+struct and not the other is therefore caught by lint as an undriven field, not
+by the compiler.
+
+``tmk_cwgt_hweight`` has no valid of its own and advances on the column
+handshake of ``tmk_cwgt_vweight`` (see `Column steps`_).
+
+``tmk_post_write`` raises no AW during an abort only because the plane packers
+offer no burst then. An assertion at the end of ``tmk_post_write`` checks this.
+
+``tmk_tcache`` stops elaboration at any cache geometry other than the default,
+because its stage types in ``tmk_pkg`` are sized from ``TmkDefaultCfg``.

@@ -586,3 +586,47 @@ clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are
 one module that takes its lane index as an input. An SoC flow can take the
 clock period and the port budgets from the SDC and the macro list from the
 tables above.
+
+Timing without placement
+------------------------
+
+The whole-design timing of ``make synth`` has no placement, so it leaves out
+wire load, the routing between units and the clock tree across units. It times
+setup and reset recovery at the slow corner only, with no hold check, and the
+buffering of each part resizes no gate. The worst path lies inside
+``tmk_vagg``, and the worst paths between units are one-cycle paths from the
+shadow configuration flops of ``tmk_regs``.
+
+The port step lists a path once for each unit it passes, so the 2,301 paths
+found before the skid buffers count some paths more than once. Its search stops
+at 2,000 paths for one pair of unit pins (``u_vagg`` from ``cfg_i`` to
+``pkt_ready_o`` reaches it), and a chain through such a pair is still found
+from the other units it passes.
+
+Layout runs
+-----------
+
+``tmk_post_median`` missed hold at BC by 7.2 ps on its first attempt and passed
+on its second, with the hold margin of the clock-tree repair. No other unit has
+used an attempt that failed. ``tmk_vagg_lane`` missed hold at the clock tree on
+its first attempt (port-to-flop paths of the right census window, with the port
+delays taken from the clock port), which the SDC fixed by taking port delays
+from the clock at a flop of the unit. ``tmk_mesh`` closes hold at the fast
+corner by 2.2 ps.
+
+``tmk_regs`` and ``tmk_sel_finish`` were laid out again on this tree. The
+``tmk_vagg_lane`` run is from the RTL before the lane index became a port, and
+has not been rerun. Under the load of this machine parts of 7,000 to 13,000
+cells took 50 minutes to 2 hours 37 minutes. The detailed routing of
+``tmk_vagg_lane`` and of an earlier ``tmk_regs`` run was stopped by the
+kernel's memory killer while other jobs ran, and was rerun from the saved
+global route of the same run. ``tmk_mesh`` and ``tmk_remap`` were resumed the
+same way after a stop.
+
+Every run skips the flow's incremental repair after global routing
+(``SKIP_INCREMENTAL_REPAIR``), which avoids a failure of this flow version in
+detailed routing (DRT-9419) after a far-missed clock. Timing after global
+routing is therefore not repaired again. The layout of each part times it from
+its ports with the shared port budget, so a combinational path that crosses
+from one part of a unit to another (for example from ``axi_aw_ready_i`` through
+``tmk_post_write`` to the packers) is timed end to end only by ``make synth``.

@@ -542,6 +542,13 @@ model and 6.89% for the double model, so the specification's 6% limit is
 missed on the accuracy scene set. Both margins to the double model hold (bad
 rate 0.32 points below it, invalid share 0.22 points above it).
 
+The rule leaves no margin, and at these settings the tuning set is easier than
+the accuracy set (5.76% against 6.57% bad). ``accuracy_320x240_d64`` therefore
+stays in ``dv/tests/known_issues.txt``, and ``make model-accuracy``, which is
+not part of ``make ci``, fails on the same limit. What the first attempt did to
+the flat scene, and the figures of ``make model-accuracy-parts``, are in the
+reference model's README, section "Accuracy".
+
 Refinement is checked with the model's ``check_refinement`` on the block's
 output with the median off, so that every refined value stands at its own
 pixel.
@@ -953,6 +960,14 @@ The skids cannot be seen from the ports, so a request held in one is inferred
 from a waiting AR. The assertions at the end of ``tmk_top`` check at every
 frame start and between frames that no skid or client holds a request.
 
+The ``skid_abort_*`` tests abort 86 frames and compare 17, with reads held on
+AR or withheld on R at many points of a frame. Two faults planted in a scratch
+copy, a skid that is never flushed and one that is flushed for one client only,
+each make them fail. At most 8 of the 16 read IDs were outstanding in these
+tests. An empty read path at a frame start is therefore argued (design
+document, section "Skid buffers") and checked in every test, but it is not
+proved for every sequence.
+
 Aborts and resets at the frame end
 ==================================
 
@@ -1058,6 +1073,24 @@ of its AW.
      - ``skid_abort_write_owed`` (checked per round)
    * - Reset with a write burst part way through its W beats, or with B responses owed
      - ``reset_port_w_mid_burst``, ``reset_port_b_owed`` (checked)
+
+Line and branch coverage
+========================
+
+``make coverage`` counts the lines and branches of each unit and fails below
+90% of either. It runs the list without the two throughput strips to keep the
+stage near ten minutes. Code under ```ifndef SYNTHESIS`` holds only assertions
+and is not counted.
+
+One branch of ``tmk_cwgt_census`` is not reached. It is an offset of -4, which
+only an unused census point can hold. Eight points are excluded, each with its
+reason in ``dv/coverage/exclusions.txt``. Six are branches that end in
+``return``, which Verilator 5.052 does not count: five in ``tmk_regs`` and the
+weight-table lookup in ``tmk_pkg``, which both weight parts of ``tmk_cwgt``
+call. These functions are exercised by ``regs_reset_values`` and by every
+compared frame. The other two are points that no legal configuration reaches,
+a frame height below the window reach in ``tmk_lbuf_ring`` and an implicit else
+in ``tmk_sel_finish`` whose condition holds in every stage.
 
 Functional cover groups
 =======================
@@ -1240,6 +1273,65 @@ concurrent assertions, which ``formal-lbuf-sim`` and, at the census size,
 cycles of random resets, frame starts, aborts and stalls. In simulation
 ``unit-lbuf`` checks the same steps and data against its behavioural model.
 
+The census-size ring proof did not converge at 3 columns in an hour. The
+aggregation ring (32 banks, reach 15, pixel periods up to 8), wider frames and
+pixel periods above 2 are checked only in simulation. The ring covers run at
+full rate and search only the last steps before their depth. A cover once
+reached stays reachable, so none is missed, but its trace is not the shortest.
+
+The read-tracker proof assumes the port-reset rule of the specification, that a
+client holds a request until it is taken unless the frame aborts. The skid
+buffers do this, which is checked only in simulation. It also assumes that the
+memory returns beats only for outstanding IDs, with LAST exactly on the last
+beat, as AXI4 requires. The specification defines no response to a beat that
+breaks this. Reset is taken at whole clock cycles, and the arbitration order
+between clients is not proved.
+
+Mutants
+=======
+
+``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
+the tree and runs the row's test, which must fail. Of the 54 rows, 39 are
+killed by their tests. Five survive their tests and are proved equivalent by
+the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
+is valid), m014, m022, m024 and m050. m014 holds only under the frame contract,
+because a left result offered before any frame start, which the block never
+produces, tells it apart. No row is waived.
+
+Ten rows are kept as removed and are not run. Six lost their lines with the
+shared FIFOs, three fed only an assertion (m027, m030 and m040) and one is an
+elaboration check that no test can see (m041). ``tmk_regs`` has five rows, and
+``tmk_vagg`` and ``tmk_hagg`` have three live rows each. m065, a reset value in
+``tmk_hagg``, is killed only by the configuration assertion of ``tmk_hagg``,
+not by a comparison of ``unit-agg``.
+
+``tools/mutants_draw.py`` never offers lines of ``tmk_pkg``, so the colour
+distance, the weight lookup and the burst-length function there are outside any
+future draw. m043 reaches the colour distance only because it followed its line
+when the function moved into the package.
+
+Netlist runs
+============
+
+``make netlist-test`` runs top-level tests on the whole synthesized netlist in
+Verilator, which gives no X propagation and no timing, with cell models written
+from the Liberty functions. Each part module runs as a Verilator library behind
+the wrapper that Verilator generates for it, which evaluates the part through
+DPI calls on every change of its inputs and on every edge of its clock and
+reset. The default test, ``path_16x16_d16``, leaves the left-right check, the
+median, refinement and the mesh off, so a second run names
+``full_radial_random_census`` in ``GLS_TESTS``. A mismatch on the whole netlist
+is not traced to one part.
+
+``make netlist-x`` leaves the aggregation lanes (about 1 million cells) unknown
+instead of simulating them, because Icarus needs about 6.5 kB a cell. Its pass
+holds for the whole netlist only as far as an unknown input never makes a gate
+or flop output of the cell models known, which was read from their tables and
+not proved. It tries one idle input pattern and 200 cycles after reset. The
+macro models are generated copies that write a whole word (the platform models
+OR it into the old word), drop a specify block that Icarus rejects, and for
+four shapes come from the 256x32 model.
+
 Not covered
 ===========
 
@@ -1254,5 +1346,12 @@ reads of a frame launched in the cycle after its predecessor ended may be
 counted to the predecessor. The burst and miss counters are therefore compared
 only for frames that are not back to back.
 
-The ring is proved at the two sizes above. The aggregation ring (32 banks,
-reach 15) runs only in simulation.
+The phantom sweeps place their points by the timeline of a 16 by 16 frame with
+ideal memory as measured on this RTL (last W beat 1,411 cycles after START). If
+the latency changes, the points can miss the 15 phantom column steps without
+failing. The check that no read is outstanding when a frame ends normally
+passes with a wide margin in every test, because reads end thousands of cycles
+before the last B. The specification gives no bound from an error response or
+ABORT to the last new AWVALID, so that delay is not checked to the cycle.
+EXOKAY responses end the frame as SLVERR and are tested, but the
+error-recovery cover bins do not count them.

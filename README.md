@@ -289,183 +289,85 @@ tree had not finished when this was written.
 
 ## Known issues
 
-- The accuracy target is missed after two attempts, and the miss is listed
-  here. At the reset settings 6.57% of the non-occluded pixels of the pooled
-  accuracy scenes are valid and more than one level off, against the
-  specification's 6% (slanted planes 0.48%, steps 0.50%, repeated texture
-  18.69%, flat scene 6.63%). That is the best figure at reset settings. The
-  first attempt made a tie of the two best costs fail the uniqueness test, which
-  brought the flat scene from 11.03% to 6.63%, and chose the ratio on a tuning
-  scene set of three scenes per kind (ratio 1, 5.59% bad on that set). The
-  second attempt added the margin test and grew the tuning set to eight scenes
-  per kind. The same rule, the lowest invalid share among the settings whose
-  pooled bad rate on the tuning set meets 6%, chose ratio 1 and floor 0 again,
-  because every setting of its grid meets 6% on the tuning set (5.76% at the
-  chosen one). The accuracy scene set was used for neither choice. The rule
-  leaves no margin, and the tuning set is easier than the accuracy set at these
-  settings. Both margins over the double-precision model hold (6.89% bad, and
-  19.13% invalid against the block's 19.35%), so the miss does not come from
-  quantization. A user who accepts more invalid pixels can set the floor: at
-  ratio 1 and floor 12 the tuning set gives 3.92% bad and 19.65% invalid.
-  `accuracy_320x240_d64` stays in `dv/tests/known_issues.txt`, and `make
-  model-accuracy`, which is not part of `make ci`, fails on the same limit.
-  The figures of `make model-accuracy-parts` (the right view on exact
-  normalized sums, an unrounded parabola) were taken at the earlier reset
-  value, with the uniqueness test off, and were not rerun.
+- The accuracy target is missed after two attempts. The best figure, at the
+  reset settings, is 6.57% of the non-occluded pixels valid and more than one
+  level off, against the specification's 6% (`make test`,
+  `accuracy_320x240_d64`, which stays in `dv/tests/known_issues.txt`). The
+  reset value of `UNIQUENESS` was chosen on a separate tuning scene set, on
+  which every setting meets 6%, and both margins over the double-precision
+  model hold, so the miss does not come from quantization (see the
+  [test plan](doc/test_plan.rst), section "Second attempt, eight scenes per
+  kind").
 - Layout closure is shown for part of the block only, and the whole-block area
-  is not formed. Passing runs cover `tmk_regs`, `tmk_rd`, `tmk_mesh`,
-  `tmk_remap`, `tmk_vagg_lane`, `tmk_hagg_lane`, the four parts of `tmk_sel`,
-  and of the last four units `tmk_cwgt_census`, `tmk_post_lr`,
-  `tmk_post_median`, `tmk_post_write`, `tmk_tcache_data` and `tmk_tcache_miss`.
-  `tmk_post_median` missed hold at BC by 7.2 ps on its first attempt and passed
-  on its second, with the hold margin of the clock-tree repair. No other unit
-  has used an attempt that failed. Still without a layout are `tmk_tcache_tag`
-  and the sample FIFOs of `tmk_tcache`, `tmk_post_plane`, the two weight parts
-  of `tmk_cwgt`, the total-weight lane of `tmk_hagg` (`tmk_hagg_lane` with one
-  group) and `tmk_lbuf`, which can run only alone on this machine. `tmk_regs`
-  and `tmk_sel_finish` were laid out again on this tree. The `tmk_vagg_lane`
-  row is from the RTL before the lane index became a port, and has not been
-  rerun. Under the load of this machine parts of 7,000 to 13,000 cells took 50
-  minutes to 2 hours 37 minutes. `tmk_vagg_lane` missed hold at the clock tree
-  on its first attempt (port-to-flop paths of the right census window, with the
-  port delays taken from the clock port), which the SDC fixed by taking port
-  delays from the clock at a flop of the unit. The detailed routing of
-  `tmk_vagg_lane` and of an earlier `tmk_regs` run was stopped by the kernel's
-  memory killer while other jobs ran and was rerun from the saved global route
-  of the same run, and `tmk_mesh` and `tmk_remap` were resumed the same way
-  after a stop. `tmk_mesh` closes hold at the fast corner by 2.2 ps. Every run
-  skips the flow's incremental repair after global routing
-  (`SKIP_INCREMENTAL_REPAIR`), which avoids a failure of this flow version in
-  detailed routing (DRT-9419) after a far-missed clock, so timing after global
-  routing is not repaired again. The layout of `tmk_post_write` and the other
-  parts times each part from its ports with the shared port budget, so a
-  combinational path that crosses from one part of a unit to another (for
-  example from `axi_aw_ready_i` through `tmk_post_write` to the packers) is
-  timed end to end only by `make synth`.
-- The whole-design timing of `make synth` has no placement, so it leaves out
-  wire load, the routing between units and the clock tree across units. It
-  times setup and reset recovery at the slow corner only, with no hold check. Buffering
-  resizes no gate. The worst path lies inside `tmk_vagg`, and the worst paths
-  between units are one-cycle paths from the shadow configuration flops of
-  `tmk_regs`.
-- `make netlist-test` runs the whole netlist in Verilator, which gives no X
-  propagation and no timing, with cell models written from the Liberty
-  functions. Each part module runs as a Verilator library behind the wrapper
-  that Verilator generates for it, which evaluates the part through DPI calls
-  on every change of its inputs and on every edge of its clock and reset. The
-  default test leaves the left-right check, the median, refinement and the mesh
-  off, so a second run names `full_radial_random_census` in `GLS_TESTS`. A
-  mismatch on the whole netlist is not traced to one part. `make netlist-x`
-  leaves the aggregation lanes (about 1 million cells) unknown instead of
-  simulating them, because Icarus needs about 6.5 kB a cell. The pass holds for
-  the whole netlist only as far as an unknown input never makes a gate or flop
-  output of the cell models known, which was read from their tables, not
-  proved. It tries one idle input pattern and 200 cycles after reset. The macro
-  models are generated copies that write a whole word (the platform models OR
-  it into the old word), drop a specify block that Icarus rejects, and for four
-  shapes come from the 256x32 model.
-- The port step of `make synth` lists a path once for each unit it passes, so
-  the 2,301 paths found before the skid buffers count some paths more than
-  once. Its search stops at 2,000 paths for one pair of unit pins
-  (`u_vagg` from `cfg_i` to `pkt_ready_o` reaches it), and a chain through such a
-  pair is still found from the other units it passes. The run on this tree
-  took 1,675 s with a peak of 5.3 GB.
-- The read-request skid buffers in `tmk_top` are cleared on an abort only, as
-  `tmk_rd` is, so a frame start relies on finding no read at a client, in a
-  skid or in `tmk_rd`. Assertions at the end of `tmk_top` check this at every
-  frame start and between frames, and it holds on the top-level tests. The
-  `skid_abort_*` tests abort with reads held on AR or withheld on R at many
-  points of a frame (86 aborted and 17 compared frames), and catch a skid that
-  is never flushed and one that is flushed for one client only, each planted in
-  a scratch copy. It is argued, not proved, for every sequence. The skids are
-  not visible at the ports, so a test infers a held request from a waiting
-  ARVALID, and at most 8 of the 16 read IDs were outstanding in these tests.
-- The line-buffer ring is proved at two small sizes: 3 by 5 pixels on 4 banks
-  (reach 1, row pad 1, frame pad 2) and, at the census ring's 8 banks and reach
-  3, 2 by 9 pixels with its row pad of 3 and no frame pad, both at a pixel
-  period of 2, under any sequence of resets, frame starts, aborts, input gaps
-  and output stalls. The census-size proof did not converge at 3 columns in an
-  hour. The aggregation ring (32 banks, reach 15, periods up to 8), wider
-  frames and periods above 2 are checked only in simulation. The covers run at
-  full rate and search only the last steps before their depth (86 to 96, and 76
-  to 79 at the census size). A cover once reached stays reachable, so none is
-  missed, but the traces are not the shortest. The read tracker is proved at the shipping sixteen IDs,
-  with reset and abort free in every cycle after the first and every address,
-  tag and data bit free. It assumes the port-reset rule of the specification,
-  that a client holds a request until it is taken unless the frame aborts (what
-  the skid buffers do, checked only in simulation), and that the memory returns
-  beats only for outstanding IDs with LAST exactly on the last beat, as AXI4
-  requires. The specification defines no response to a beat that breaks this.
-  Reset is taken at whole clock cycles, the arbitration order between clients
-  is not proved, and the covers are searched to depth 40.
-- Of the 54 mutant rows, 39 are killed by their tests. The other five
-  survive their tests and are proved equivalent by induction in a miter: m010
-  (`make formal-equiv-m010`, with a column popped only while it is valid), m014
-  (`make formal-equiv-m014`, at a history and delay depth of 16, because the
-  induction at the shipping 256 did not finish in 20 minutes, with no left
-  result before the first frame start or abort, and with both copies starting
-  from the same contents in the registers and RAM without reset), m022 (`make
-  formal-equiv-m022`), m024 (`make formal-equiv-m024`, at a 2 KB cache with the
-  shipping four ways, because the induction at 16 KB did not finish in 20
-  minutes) and m050 (`make formal-equiv-m050`, with the width held to the
-  specified 1280 until the first frame start). No row is waived. m014 holds
-  only under the frame contract: a left result offered before any frame start,
-  which the block never produces, tells it apart. Ten rows are kept as removed and are not run: six lines went with the
-  shared FIFOs, three fed only an assertion (m027, m030, m040) and one is an
-  elaboration check that no test can see (m041). `tmk_regs` has five rows, and
-  `tmk_vagg` and `tmk_hagg` have three live rows each. m065 (a reset value in
-  `tmk_hagg`) is killed only by the configuration assertion of `tmk_hagg`, not
-  by a comparison of `unit-agg`.
+  is not formed. `tmk_tcache_tag` and the sample FIFOs of `tmk_tcache`,
+  `tmk_post_plane`, the two weight parts of `tmk_cwgt`, the total-weight lane
+  of `tmk_hagg` (`tmk_hagg_lane` with one group) and `tmk_lbuf`, which can run
+  only alone on this machine, have no layout yet. The history of the runs and
+  what the per-part timing leaves out are in the
+  [integration guide](doc/integration.rst), section "Layout runs".
+- The whole-design timing of `make synth` has no placement and no hold check,
+  so it leaves out wire load, the routing between units and the clock tree
+  across units. Its search for combinational paths through more than one unit
+  stops at 2,000 paths for one pair of unit pins (see the
+  [integration guide](doc/integration.rst), section "Timing without
+  placement").
+- `make netlist-test` runs the whole netlist in Verilator, with no X
+  propagation and no timing, and a mismatch is not traced to one part. `make
+  netlist-x` leaves the aggregation lanes (about 1 million cells) unknown
+  instead of simulating them, and tries one idle input pattern for 200 cycles
+  after reset (see the [test plan](doc/test_plan.rst), section "Netlist
+  runs").
+- A frame start relies on an empty read path, because the read-request skid
+  buffers in `tmk_top` are cleared on an abort only, as `tmk_rd` is. Assertions
+  at the end of `tmk_top` check this in every top-level test and the
+  `skid_abort_*` tests aim at it, but it is argued, not proved, for every
+  sequence (see the [test plan](doc/test_plan.rst), section "Aborts with held
+  reads").
+- The line-buffer ring is proved at two small sizes only, and the aggregation
+  ring, wider frames and pixel periods above 2 are checked only in simulation.
+  The read-tracker proof assumes that the clients and the memory keep the rules
+  of the specification and of AXI4, and leaves out the arbitration order
+  between clients (see the [test plan](doc/test_plan.rst), section "Formal
+  proofs").
+- Of the 54 mutant rows, 39 are killed by their tests and five are proved
+  equivalent (`make mutants`, `make formal`), m014 and m024 at a reduced size
+  because the induction at the shipping size did not finish in 20 minutes. Ten
+  rows are removed and not run, none is waived, and m065 is killed only by the
+  configuration assertion of `tmk_hagg` (see the [test plan](doc/test_plan.rst),
+  section "Mutants").
 - The column-cyclic horizontal window loads 16 flops per lane and group instead
   of shifting 480, but the lane does not get smaller (24,918 cells against
-  24,839), and power was not measured.
-- In `make coverage` one branch of `tmk_cwgt_census` (an offset of -4, which only an
-  unused census point can hold) is not reached. Six coverage exclusions of
-  branches that end in `return` hide what Verilator 5.052 does not count (five
-  in `tmk_regs` and the weight-table lookup in `tmk_pkg`, which both weight
-  parts of `tmk_cwgt` call). The functions are exercised by `regs_reset_values` and
-  every compared frame. Two
-  more exclude points that no legal configuration reaches (a frame height
-  below the window reach in `tmk_lbuf_ring`, and an implicit else in
-  `tmk_sel_finish` whose condition holds in every stage), with reasons in
-  `dv/coverage/exclusions.txt`. Code under `ifndef SYNTHESIS` holds only
-  assertions and is not counted. `make coverage` leaves out the two throughput
-  strips to keep the stage near ten minutes. The sequencing cover bins depend
-  on the harness reading `STATUS` at the right moment.
-- The top-level tests compare the burst and miss counters of a frame record
-  only for frames that are not back to back, because the harness splits the
-  traffic between frames at the rise of `irq_o`. Requests that meet in one
-  cycle of the sequencer are checked only in `unit-regs`, with the units
-  replaced by stubs. The block issues no AXI request before START, so an AXI
-  handshake in the first cycle after reset is offered only by the memory.
+  24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
+- In `make coverage` one branch of `tmk_cwgt_census` (an offset of -4, which
+  only an unused census point can hold) is not reached, eight points are
+  excluded with reasons in `dv/coverage/exclusions.txt`, and the two throughput
+  strips are left out to keep the stage near ten minutes (see the
+  [test plan](doc/test_plan.rst), section "Line and branch coverage").
+- The burst and miss counters of a frame record are compared only for frames
+  that are not back to back, because the harness splits the traffic between
+  frames at the rise of `irq_o`. Requests that meet in one cycle of the
+  sequencer are checked only in `unit-regs`, with the units replaced by stubs
+  (see the [test plan](doc/test_plan.rst), section "Not covered").
 - The census ring reads one column every two cycles at every level count, and
   at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
-- Some checks added to the harness are weaker than they look. The phantom
-  sweeps (`phantom_abort_sweep`, `phantom_reset_sweep`) place their points by
-  the timeline of a 16 by 16 frame with ideal memory as measured on this RTL
-  (last W beat 1,411 cycles after START); if the latency changes, the points
-  can miss the 15 phantom column steps without failing. The check that no
-  read is outstanding when a frame ends normally passes with a wide margin in
-  every test, because reads end thousands of cycles before the last B. The
-  specification gives no bound from an error response or ABORT to the last
-  new AWVALID, so that delay is not checked to the cycle. EXOKAY responses
-  end the frame as SLVERR and are tested, but the error-recovery cover bins do
-  not count them.
-- The reference model's own test includes a wall-clock check (a 1280x96 frame
-  at 128 levels in under 20 s), which failed at 25.06 s when `.ci/run` shared
-  the machine with two layout runs and takes about 2 s alone. CI on a loaded
-  machine can therefore fail on time alone.
+- Some harness checks are weaker than they look. The phantom sweeps place their
+  points by the frame timeline measured on this RTL and can miss the phantom
+  steps without failing if the latency changes, and the check that no read is
+  outstanding at a normal frame end passes with a wide margin. The delay from
+  an error or ABORT to the last new AWVALID is not checked to the cycle,
+  because the specification gives no bound, and the error-recovery cover bins
+  do not count EXOKAY (see the [test plan](doc/test_plan.rst), section "Not
+  covered").
+- The reference model's own test has a wall-clock check (a 1280x96 frame at 128
+  levels in under 20 s). It takes about 2 s alone but failed at 25.06 s when
+  `.ci/run` shared the machine with two layout runs, so CI on a loaded machine
+  can fail on time alone.
 - `tools/mutants_draw.py` never offers lines of `tmk_pkg`, so the colour
   distance, the weight lookup and the burst-length function there are outside
-  any future draw. m043 reaches the colour distance only because it followed
-  its line when the function moved into the package.
-- `tmk_cwgt` copies the fields of the vertical step and of the centre word
-  into `tmk_col_pkt_t` and `tmk_centre_pixel_t` one by one, so a field added to
-  one struct and not the other is caught by lint (an undriven field) rather
-  than by the compiler. `tmk_cwgt_hweight` has no valid of its own and
-  advances on the column handshake of `tmk_cwgt_vweight`. `tmk_post_write`
-  raises no AW during an abort only because the plane packers offer no burst
-  then, which an assertion at its end checks. `tmk_tcache` stops elaboration
-  at any cache geometry other than the default, because its stage types in
-  `tmk_pkg` are sized from `TmkDefaultCfg`.
+  any future draw (see the [test plan](doc/test_plan.rst), section "Mutants").
+- `tmk_cwgt` copies the fields between its step structs one by one,
+  `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its
+  packers to offer no burst during an abort, and `tmk_tcache` elaborates only
+  at the default cache geometry. The [design document](doc/design.rst)
+  explains each in section "Known limits".
