@@ -1305,10 +1305,15 @@ elaboration check that no test can see (m041). ``tmk_regs`` has five rows, and
 ``tmk_hagg``, is killed only by the configuration assertion of ``tmk_hagg``,
 not by a comparison of ``unit-agg``.
 
-``tools/mutants_draw.py`` never offers lines of ``tmk_pkg``, so the colour
-distance, the weight lookup and the burst-length function there are outside any
-future draw. m043 reaches the colour distance only because it followed its line
-when the function moved into the package.
+``tools/mutants_draw.py`` offers the function bodies of ``tmk_pkg``, each under
+the unit whose test runs its rows. The colour and weight functions go with
+``tmk_cwgt`` (``unit-lbuf``), and ``tmk_burst_beats`` goes with ``tmk_post``
+(``unit-post``), although ``tmk_mesh`` calls it too. No row has been drawn from
+the package since, so the colour distance is reached only by m043, which
+followed its line when the function moved into the package, and the weight
+lookup and the burst-length function by no row. Because the package lines are
+now candidates, a draw without ``--files`` picks other lines for a given seed
+than it did before. The rows in the table do not change.
 
 Netlist runs
 ============

@@ -359,13 +359,15 @@ tree had not finished when this was written.
   because the specification gives no bound, and the error-recovery cover bins
   do not count EXOKAY (see the [test plan](doc/test_plan.rst), section "Not
   covered").
-- The reference model's own test has a wall-clock check (a 1280x96 frame at 128
-  levels in under 20 s). It takes about 2 s alone but failed at 25.06 s when
-  `.ci/run` shared the machine with two layout runs, so CI on a loaded machine
-  can fail on time alone.
-- `tools/mutants_draw.py` never offers lines of `tmk_pkg`, so the colour
-  distance, the weight lookup and the burst-length function there are outside
-  any future draw (see the [test plan](doc/test_plan.rst), section "Mutants").
+- The reference model's own test checks a 1280x96 frame at 128 levels against
+  20 s of process CPU time (`make model-test`), so other jobs on the machine do
+  not fail it on time alone. It measured 1.00 s alone and 1.00 to 1.10 s beside
+  busy loops, where the earlier wall-clock figure rose from 1.1 s to 4.2 s.
+- No mutant row has been drawn from `tmk_pkg` yet, so of its shared functions
+  only the colour distance is reached (by m043), and the weight lookup and the
+  burst-length function by no row. `tools/mutants_draw.py` now offers their
+  bodies to future draws (see the [test plan](doc/test_plan.rst), section
+  "Mutants").
 - `tmk_cwgt` copies the fields between its step structs one by one,
   `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its
   packers to offer no burst during an abort, and `tmk_tcache` elaborates only
