@@ -728,6 +728,9 @@ uniqueness and margin tests stay off in it.
    * - ``census_random_pattern``, ``census_random_pattern_b``
      - path, census
      - Random census patterns of 1 to 24 points, random weight tables, distance shifts 2 and 0
+   * - ``census_unused_points``
+     - path, census, refine, conf, lr, median
+     - Seven frames, back to back, programming 1, 3, 6, 12, 18, 23 and 6 legal points (``--set CENSUS=unused``). The 81 unused points of the first six frames hold every pair of DX and DY values outside [-3, 3] (-8 to -4 and 4 to 7), and the 18 of the last frame hold one such value in one field and a legal value in the other. Every write to ``CENSUS_COUNT`` and the census points sets random bits outside their fields, and each register must read back its fields alone. Every frame is compared with the model, which ignores the unused points
    * - ``refine_parabola``
      - path, refine
      - Refinement within 1/16 pixel of the double-precision parabola on every refined pixel

@@ -29,6 +29,22 @@ constexpr uint64_t kHoldWaitLimit = 4000;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
+// Census points of CENSUS=unused. Frame k programs kUnusedCounts[k mod 7]
+// points, and its unused points take the next slots of one sequence that runs
+// across the frames. Slots 0 to 80 hold every pair of the nine field values
+// outside [-3, 3], slot s holding DX kOutOfRange[s mod 9] and DY
+// kOutOfRange[(s mod 9 + s / 9) mod 9], so the first nine slots already give
+// each value to both fields. Slots 81 to 98 leave one field in range.
+constexpr int kOutOfRange[] = {-8, -7, -6, -5, -4, 4, 5, 6, 7};
+constexpr int kOutOfRangeCount = 9;
+constexpr int kUnusedFrames = 7;
+constexpr uint32_t kUnusedCounts[kUnusedFrames] = {1, 3, 6, 12, 18, 23, 6};
+constexpr int kUnusedBothSlots = kOutOfRangeCount * kOutOfRangeCount;
+constexpr int kUnusedSlots = kUnusedBothSlots + 2 * kOutOfRangeCount;
+// Bits of CENSUS_COUNT and of a census point that hold a field
+constexpr uint32_t kCensusCountMask = 0x1F;
+constexpr uint32_t kCensusPointMask = 0xF0F;
+
 // One output pixel as the block wrote it to memory
 uint16_t written_disparity(const tmk::Memory& memory, const tmk::Config& c, uint32_t x, uint32_t y) {
   uint32_t address = c.out_disp_base + y * c.out_disp_stride + 2 * x;
@@ -319,6 +335,7 @@ class Test {
   Plan make_plan(int index);
   void place(Plan& plan);
   void apply_settings(tmk::Config& config, int index);
+  void unused_census(tmk::Config& config, int index);
   void program(const tmk::Config& config);
   void start(Plan& plan);
   uint64_t frame_limit(const tmk::Config& config) const;
@@ -375,6 +392,8 @@ class Test {
   Env env_;
   tmk::Random random_;
   uint32_t seq_ = 0;
+  // Set by CENSUS=unused, which also writes the bits outside the census fields
+  bool census_unused_ = false;
   int invalid_rows_checked_ = 0;
   int gray_frames_checked_ = 0;
   int uniqueness_frames_checked_ = 0;
@@ -410,6 +429,10 @@ void Test::apply_settings(tmk::Config& config, int index) {
       }
       continue;
     }
+    if (name == "CENSUS" && value == "unused") {
+      unused_census(config, index);
+      continue;
+    }
     if (name == "WEIGHTS" && value == "random") {
       for (int i = 0; i < tmk::kWeightEntries; ++i) {
         config.weight_table[i] = static_cast<uint8_t>(random_.range(0, 7));
@@ -427,6 +450,40 @@ void Test::apply_settings(tmk::Config& config, int index) {
       env_.failures.fail(0, "unknown register setting " + setting);
     }
   }
+}
+
+void Test::unused_census(tmk::Config& config, int index) {
+  census_unused_ = true;
+  int frame = index % kUnusedFrames;
+  int slot = 0;
+  for (int k = 0; k < frame; ++k) {
+    slot += tmk::kMaxCensusPoints - static_cast<int>(kUnusedCounts[k]);
+  }
+  config.census_count = kUnusedCounts[frame];
+  for (int i = 0; i < tmk::kMaxCensusPoints; ++i) {
+    int in_range = static_cast<int>(random_.range(-3, 3));
+    if (i < static_cast<int>(config.census_count)) {
+      config.census_dx[i] = in_range;
+      config.census_dy[i] = static_cast<int>(random_.range(-3, 3));
+      continue;
+    }
+    int s = slot++ % kUnusedSlots;
+    if (s < kUnusedBothSlots) {
+      config.census_dx[i] = kOutOfRange[s % kOutOfRangeCount];
+      config.census_dy[i] = kOutOfRange[(s % kOutOfRangeCount + s / kOutOfRangeCount) % kOutOfRangeCount];
+    } else if (s < kUnusedBothSlots + kOutOfRangeCount) {
+      config.census_dx[i] = kOutOfRange[s - kUnusedBothSlots];
+      config.census_dy[i] = in_range;
+    } else {
+      config.census_dx[i] = in_range;
+      config.census_dy[i] = kOutOfRange[s - kUnusedBothSlots - kOutOfRangeCount];
+    }
+  }
+  std::printf("frame %d census: %u points, unused (DX, DY):", index, config.census_count);
+  for (int i = static_cast<int>(config.census_count); i < tmk::kMaxCensusPoints; ++i) {
+    std::printf(" (%d, %d)", config.census_dx[i], config.census_dy[i]);
+  }
+  std::printf("\n");
 }
 
 Plan Test::make_plan(int index) {
@@ -613,10 +670,26 @@ void Test::place(Plan& plan) {
 }
 
 void Test::program(const tmk::Config& config) {
+  std::vector<std::pair<uint32_t, uint32_t>> census_words;
   for (uint32_t offset : config_offsets()) {
     uint32_t value = 0;
     config.read_register(offset, value);
+    bool census_word = offset == tmk::reg::kCensusCount || offset >= tmk::reg::kCensusPoint0;
+    if (census_unused_ && census_word) {
+      // Random bits outside the fields, which the block must ignore
+      uint32_t mask = offset == tmk::reg::kCensusCount ? kCensusCountMask : kCensusPointMask;
+      census_words.emplace_back(offset, value);
+      value |= static_cast<uint32_t>(random_.next()) & ~mask;
+    }
     env_.write(offset, value);
+  }
+
+  // Read back the fields alone
+  for (const auto& [offset, expected] : census_words) {
+    uint32_t value = env_.read(offset);
+    expect(value == expected,
+           format("register 0x%03x reads 0x%08x after a write with bits outside its fields, expected 0x%08x", offset,
+                  value, expected));
   }
 }
 
