@@ -80,6 +80,6 @@ no placement and no hold check. The netlist test has no X propagation or
 timing, and the netlist reset check leaves the aggregation lanes unknown. A
 frame start relies on an empty read path, which is checked but not proved. The
 line-buffer ring is proved at small sizes only, two mutant equivalences are
-proved at a reduced size, and one branch of ``tmk_cwgt_census`` is not reached.
+proved at a reduced size, and nine coverage points are excluded with reasons.
 Some harness checks are weaker than they look, and the counters are not
 compared for back-to-back frames.

@@ -1085,15 +1085,19 @@ Line and branch coverage
 stage near ten minutes. Code under ```ifndef SYNTHESIS`` holds only assertions
 and is not counted.
 
-One branch of ``tmk_cwgt_census`` is not reached. It is an offset of -4, which
-only an unused census point can hold. Eight points are excluded, each with its
-reason in ``dv/coverage/exclusions.txt``. Six are branches that end in
+Nine points are excluded, each with its reason in
+``dv/coverage/exclusions.txt``. Six are branches that end in
 ``return``, which Verilator 5.052 does not count: five in ``tmk_regs`` and the
 weight-table lookup in ``tmk_pkg``, which both weight parts of ``tmk_cwgt``
 call. These functions are exercised by ``regs_reset_values`` and by every
-compared frame. The other two are points that no legal configuration reaches,
-a frame height below the window reach in ``tmk_lbuf_ring`` and an implicit else
-in ``tmk_sel_finish`` whose condition holds in every stage.
+compared frame. The other three are points that no legal configuration reaches in
+simulation: a frame height below the window reach in ``tmk_lbuf_ring``, an
+implicit else in ``tmk_sel_finish`` whose condition holds in every stage, and
+the guard for an offset of -4 in the census point selection of
+``tmk_cwgt_census``. That guard is evaluated in simulation only for used
+points, which the configuration check keeps in [-3, 3], and
+``census_unused_points`` fills the unused points with every offset outside that
+range.
 
 Functional cover groups
 =======================

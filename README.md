@@ -338,9 +338,8 @@ tree had not finished when this was written.
 - The column-cyclic horizontal window loads 16 flops per lane and group instead
   of shifting 480, but the lane does not get smaller (24,918 cells against
   24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
-- In `make coverage` one branch of `tmk_cwgt_census` (an offset of -4, which
-  only an unused census point can hold) is not reached, eight points are
-  excluded with reasons in `dv/coverage/exclusions.txt`, and the two throughput
+- In `make coverage` nine points are excluded with reasons in
+  `dv/coverage/exclusions.txt`, and the two throughput
   strips are left out to keep the stage near ten minutes (see the
   [test plan](doc/test_plan.rst), section "Line and branch coverage").
 - The burst and miss counters of a frame record are compared only for frames
