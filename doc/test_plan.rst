@@ -877,7 +877,7 @@ uniqueness and margin tests stay off in it.
      - A uniform gray frame under that table, where every weight, every ``Sv`` and every ``Wt`` is 0 and every ``H`` ties at 0, with the left-right check at threshold 0 and the margin floor 64. Every pixel must be valid at disparity 0 with confidence 0 (``--expect-gray``)
    * - ``phantom_abort_sweep``
      - regs, path, errors
-     - ABORT at every 25th cycle from 1,000 to 1,400 after START of a 16 by 16 frame, each followed by a clean frame (see `Aborts and resets at the frame end`_)
+     - ABORT at points at most 25 cycles apart over the window of the phantom column steps of a 16 by 16 frame, placed by a calibration frame, each followed by a clean frame (see `Aborts and resets at the frame end`_)
    * - ``phantom_reset_sweep``
      - path, reset
      - ``rst_ni`` and the port reset together at the same points, each followed by a clean frame
@@ -905,6 +905,8 @@ back:
      - once a left luma line of source row R has been read
    * - ``row=R``
      - once the write beats have reached output row R (both planes in raster order)
+   * - ``tail:GAP``
+     - at points at most GAP cycles apart, placed by a calibration frame over the frame end (see `Aborts and resets at the frame end`_). It takes no holds
    * - ``clean``
      - a frame that runs to its end
 
@@ -961,22 +963,36 @@ steps, after the last column of the last row. An abort or a reset in those
 steps must leave nothing behind, or the next frame starts with phantom steps
 or an end-of-frame flag of the old one. The ports do not show the phantom
 steps, so ``phantom_abort_sweep`` and ``phantom_reset_sweep`` place their
-points from the frame's timing, which every compared frame prints.
+points by the timeline of the frame, measured at the ports in the same test.
 
-With ideal memory the timeline from START does not depend on the pixels. The
-16 by 16 frame at 16 levels, with the median and the left-right check off,
-takes its last R beat 493 cycles after START, its first W beat at 884 and its
-last W beat at 1,411. Output pixel (0, 0) needs every source row of a 16-row
-frame and pixel (15, 0) comes 15 steps after it, so the latency ``L`` from
-forming the last pixel of a burst to its W beat is at most 884 - 493 - 30 =
-361 cycles. The phantom steps end when pixel (15, 15) is formed, at 1,411 -
-``L``, and take at least 30 cycles at two cycles a step (the frame writes a
-row of 16 pixels every 35 cycles). For any ``L`` from 11 to 361 they lie
-between cycles 1,000 and 1,400, and points 25 cycles apart put at least one
-ABORT and one reset inside them. A change of the block's latency moves the
-span, so the points must be checked against the printed timing again when it
-changes. The aborted rounds print how many disparity bytes they wrote, which
-rises by one row every one or two points, as the timeline says.
+The round ``tail:GAP`` first runs a calibration frame of the test's
+configuration. It must match the model and show a last R beat, W beats and a
+rising ``irq_o``, or the test fails without placing a point. With ideal memory
+the timeline from START does not depend on the pixels. In a 16 by 16 frame
+output pixel (0, 0) needs every source row and column, so it is formed after
+the last R beat, and the first W beat follows it by at least the latency ``L``
+from forming the last pixel of a burst to its W beat. So ``L`` is at most
+``first W - last R``. The phantom steps end when pixel (15, 15) is formed, at
+``last W - L``, and take at least 30 cycles at two cycles a step. Every
+stretch of 30 cycles at their end therefore lies in the window from
+``last W - (first W - last R) - 30`` to the last W beat. The test spreads its
+points evenly over that window, from its start to two cycles before the last
+W beat (the APB write of the ABORT takes two cycles), with gaps of at most
+``GAP`` cycles, so a gap below 30 puts at least one point inside the phantom
+steps. The number of points follows from the window. The argument assumes the
+same ``L`` for every burst, and a ``GAP`` of 30 or more is refused.
+
+On the RTL of this tree (``make test``, ``phantom_abort_sweep``) the
+calibration frame (16 levels, the median and the left-right check off) takes its last R beat 493 cycles after START, its first
+W beat at 884 and its last W beat at 1,411, so the window runs from 990 to
+1,409 and ``tail:25`` places 18 points. A change of the block's latency moves
+the window with it. Every disturbed frame must also keep to the calibrated
+timeline up to its point: its last R beat and first W beat, where they come
+before the point, must fall on the same cycles after START as in the
+calibration frame, or the test fails, because its point would not sit where
+the window put it. Each disturbed frame is followed by a frame compared with
+the model. The aborted rounds print how many disparity bytes they wrote, which
+rises by one row every one or two points.
 
 Random draws
 ============

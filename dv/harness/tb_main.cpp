@@ -46,7 +46,9 @@ void usage() {
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
       "  /ar /r /b /aw /w /err /pend /clean; N may be a range A..B or A..B:STEP, R below 0 counts from the last\n"
       "  row, /clean follows each round of a range with a clean frame;\n"
-      "  reads=N+C, src=R+C and row=R+C abort exactly C cycles after the point, C a number or a range)\n");
+      "  reads=N+C, src=R+C and row=R+C abort exactly C cycles after the point, C a number or a range;\n"
+      "  tail:GAP, also for --reset-at, runs a calibration frame of a 16 by 16 configuration and places start+N\n"
+      "  points at most GAP cycles apart over the window of its phantom column steps)\n");
 }
 
 std::vector<std::string> split_commas(const std::string& text) {

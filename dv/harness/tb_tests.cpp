@@ -26,6 +26,15 @@ constexpr uint32_t kStatusReset = 0x8;
 constexpr uint64_t kFixedReadsPerInterleave = 16;
 // Cycles a held-abort round waits for a request to meet its held channel
 constexpr uint64_t kHoldWaitLimit = 4000;
+// Frame end of the tail sweeps: the last output pixels formed by column steps
+// after the last column of the last row, the fewest cycles a column step
+// takes, and the cycles from the start of an APB write to the edge that takes it
+constexpr int64_t kPhantomSteps = 15;
+constexpr int64_t kStepCycles = 2;
+constexpr int64_t kApbWriteCycles = 2;
+// Frames of one configuration under ideal memory were seen to end one cycle
+// apart, so a disturbed frame may differ from the calibration by this much
+constexpr uint64_t kTimelineSlack = 2;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
@@ -144,8 +153,9 @@ std::vector<std::string> split(const std::string& text, char separator) {
 // One round of the held-abort scenario: a clean frame, or a frame aborted at
 // a point while the memory holds back AR, R or B around the ABORT
 struct AbortRound {
-  enum class Point { kClean, kStart, kReads, kSourceRow, kOutputRow };
+  enum class Point { kClean, kStart, kReads, kSourceRow, kOutputRow, kTail };
   Point point = Point::kClean;
+  // The point's value, or the largest gap between tail points
   int64_t value = 0;
   bool hold_ar = false;
   bool hold_r = false;
@@ -158,6 +168,8 @@ struct AbortRound {
   int64_t delay = -1;
   // Each round of a range is followed by a clean frame
   bool then_clean = false;
+  // A start+N round placed by the calibration frame of a tail sweep
+  bool on_timeline = false;
   std::string text;
 };
 
@@ -177,7 +189,8 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
   const PointName points[] = {{"start+", AbortRound::Point::kStart},
                               {"reads=", AbortRound::Point::kReads},
                               {"src=", AbortRound::Point::kSourceRow},
-                              {"row=", AbortRound::Point::kOutputRow}};
+                              {"row=", AbortRound::Point::kOutputRow},
+                              {"tail:", AbortRound::Point::kTail}};
   for (const std::string& token : split(text, ',')) {
     std::vector<std::string> parts = split(token, '/');
     AbortRound round;
@@ -226,6 +239,25 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
     if (round.read_error && !round.hold_r) {
       error = token + ": err needs r";
       return false;
+    }
+    // Tail points are placed once the calibration frame has run
+    if (round.point == AbortRound::Point::kTail) {
+      if (round.hold_ar || round.hold_r || round.hold_b || round.hold_aw || round.hold_w || round.start_pending) {
+        error = token + ": tail takes no holds and no pend";
+        return false;
+      }
+      if (!parse_number(values, round.value) || round.value < 1 || round.value >= kPhantomSteps * kStepCycles) {
+        error = token + ": tail takes a gap of 1 to " + std::to_string(kPhantomSteps * kStepCycles - 1) + " cycles";
+        return false;
+      }
+      round.text = token;
+      rounds.push_back(round);
+      if (round.then_clean) {
+        AbortRound clean;
+        clean.text = "clean";
+        rounds.push_back(clean);
+      }
+      continue;
     }
     // A delay after the point takes the range instead of the point's value
     size_t plus = round.point == AbortRound::Point::kStart ? std::string::npos : values.find('+', 1);
@@ -307,6 +339,14 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
   return true;
 }
 
+// Cycles from START to the events of an undisturbed frame at the ports
+struct Timeline {
+  uint64_t last_read = 0;
+  uint64_t first_write = 0;
+  uint64_t last_write = 0;
+  uint64_t interrupt = 0;
+};
+
 class Test {
  public:
   Test(int argc, char** argv, const Options& options)
@@ -349,6 +389,11 @@ class Test {
   // Starts the frame and waits until it has issued its first reads
   bool start_running(Plan& plan);
   void arm_errors(const Plan& plan, uint32_t& expected_cause);
+  // Tail sweeps: the calibration frame, the points it places and the check
+  // that a disturbed frame kept to its timeline
+  bool calibrate(int& index);
+  bool place_tail(std::vector<AbortRound>& rounds, int& index);
+  void check_on_timeline(const Plan& plan, const AbortRound& round);
 
   void reset_and_probe(bool with_port);
   void report_cover();
@@ -387,6 +432,8 @@ class Test {
   int aborts_on_waiting_aw_ = 0;
   int aborts_on_owed_w_ = 0;
   size_t most_reads_at_abort_ = 0;
+  Timeline timeline_;
+  int points_on_timeline_ = 0;
   tmk::AccuracyTable accuracy_{{"block", "fixed-point model", "double model"}};
 };
 
@@ -1416,6 +1463,147 @@ void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
 }
 
 // ---------------------------------------------------------------------------
+// Tail sweeps
+// ---------------------------------------------------------------------------
+
+// Runs an undisturbed frame of the sweep's configuration and reads the cycles
+// of its events from the ports. The frame must match the model and show
+// every event, or no point can be placed from it.
+bool Test::calibrate(int& index) {
+  Plan plan = make_plan(index++);
+  const tmk::Config& c = plan.config;
+  if (c.width != 16 || c.height != 16 || o_.compare == "none") {
+    env_.failures.fail(env_.cycle(), format("tail points need a 16 by 16 frame compared with the model, not %s with "
+                                            "--compare %s",
+                                            describe(plan).c_str(), o_.compare.c_str()));
+    return false;
+  }
+  uint64_t failures_before = env_.failures.count();
+  program(c);
+  start(plan);
+  Record record;
+  FrameTraffic* traffic = nullptr;
+  if (!wait_end(c, record, traffic, true)) {
+    return false;
+  }
+  check_good(plan, record, traffic, true);
+  if (env_.failures.count() != failures_before) {
+    env_.failures.fail(env_.cycle(), "the calibration frame failed its checks, so no tail point is placed");
+    return false;
+  }
+  if (!traffic->ended || !traffic->any_write || traffic->last_read_cycle <= plan.start_cycle ||
+      env_.last_irq_rise() <= traffic->last_write_cycle) {
+    env_.failures.fail(env_.cycle(), format("the calibration frame lacks an event: irq_o seen rising %d, W beats %llu, "
+                                            "last R beat at cycle %llu, last W beat at %llu, irq_o at %llu, START at "
+                                            "%llu",
+                                            traffic->ended, static_cast<unsigned long long>(traffic->write_beats),
+                                            static_cast<unsigned long long>(traffic->last_read_cycle),
+                                            static_cast<unsigned long long>(traffic->last_write_cycle),
+                                            static_cast<unsigned long long>(env_.last_irq_rise()),
+                                            static_cast<unsigned long long>(plan.start_cycle)));
+    return false;
+  }
+  timeline_.last_read = traffic->last_read_cycle - plan.start_cycle;
+  timeline_.first_write = traffic->first_write_cycle - plan.start_cycle;
+  timeline_.last_write = traffic->last_write_cycle - plan.start_cycle;
+  timeline_.interrupt = env_.last_irq_rise() - plan.start_cycle;
+  std::printf("calibration frame %s from START: last R beat %llu, first W beat %llu, last W beat %llu, irq_o %llu "
+              "cycles\n",
+              describe(plan).c_str(), static_cast<unsigned long long>(timeline_.last_read),
+              static_cast<unsigned long long>(timeline_.first_write),
+              static_cast<unsigned long long>(timeline_.last_write),
+              static_cast<unsigned long long>(timeline_.interrupt));
+  return true;
+}
+
+// Replaces each tail round by start+N rounds spread evenly over the window of
+// the phantom steps, at most the round's gap apart. Pixel (0, 0) of a 16 by 16
+// frame needs every source read, so the latency from forming the last pixel
+// of a burst to its W beat is at most first W - last R. The phantom steps end
+// that latency before the last W beat and last at least 30 cycles, so a
+// stretch of 30 cycles of them lies between last W - (first W - last R) - 30
+// and the last W beat, and a gap below 30 puts a point inside them. The last
+// point leaves the ABORT its APB write before the last W beat.
+bool Test::place_tail(std::vector<AbortRound>& rounds, int& index) {
+  bool any = std::any_of(rounds.begin(), rounds.end(),
+                         [](const AbortRound& round) { return round.point == AbortRound::Point::kTail; });
+  if (!any) {
+    return true;
+  }
+  if (!calibrate(index)) {
+    return false;
+  }
+  const Timeline& t = timeline_;
+  if (t.first_write <= t.last_read) {
+    env_.failures.fail(env_.cycle(), format("the first W beat (%llu) does not follow the last R beat (%llu), so pixel "
+                                            "(0, 0) did not wait for every read and the tail window has no bound",
+                                            static_cast<unsigned long long>(t.first_write),
+                                            static_cast<unsigned long long>(t.last_read)));
+    return false;
+  }
+  int64_t latency_bound = static_cast<int64_t>(t.first_write - t.last_read);
+  int64_t low = static_cast<int64_t>(t.last_write) - latency_bound - kPhantomSteps * kStepCycles;
+  int64_t high = static_cast<int64_t>(t.last_write) - kApbWriteCycles;
+  if (low < 0 || high <= low) {
+    env_.failures.fail(env_.cycle(), format("tail window %lld to %lld cycles after START is empty",
+                                            static_cast<long long>(low), static_cast<long long>(high)));
+    return false;
+  }
+  std::vector<AbortRound> placed;
+  for (const AbortRound& round : rounds) {
+    if (round.point != AbortRound::Point::kTail) {
+      placed.push_back(round);
+      continue;
+    }
+    size_t slash = round.text.find('/');
+    std::string flags = slash == std::string::npos ? "" : round.text.substr(slash);
+    int64_t gaps = (high - low + round.value - 1) / round.value;
+    for (int64_t i = 0; i <= gaps; ++i) {
+      AbortRound point = round;
+      point.point = AbortRound::Point::kStart;
+      point.value = low + (high - low) * i / gaps;
+      point.on_timeline = true;
+      point.text = "start+" + std::to_string(point.value) + flags;
+      placed.push_back(point);
+      if (round.then_clean && i < gaps) {
+        AbortRound clean;
+        clean.text = "clean";
+        placed.push_back(clean);
+      }
+    }
+    std::printf("%s: window %lld to %lld cycles after START (latency bound %lld), %lld points at most %lld apart\n",
+                round.text.c_str(), static_cast<long long>(low), static_cast<long long>(high),
+                static_cast<long long>(latency_bound), static_cast<long long>(gaps + 1),
+                static_cast<long long>(round.value));
+  }
+  rounds = placed;
+  return true;
+}
+
+// At its point a frame of a tail sweep must have shown the calibration
+// frame's events up to there at the same cycles, or the point is not where
+// the window put it
+void Test::check_on_timeline(const Plan& plan, const AbortRound& round) {
+  if (!round.on_timeline) {
+    return;
+  }
+  const FrameTraffic* frame = env_.axi.current();
+  uint64_t point = env_.cycle() - plan.start_cycle;
+  uint64_t last_read = frame ? frame->last_read_cycle - plan.start_cycle : 0;
+  uint64_t first_write = frame && frame->any_write ? frame->first_write_cycle - plan.start_cycle : 0;
+  auto near = [](uint64_t a, uint64_t b) { return (a > b ? a - b : b - a) <= kTimelineSlack; };
+  bool reads_kept = timeline_.last_read + kTimelineSlack >= point || near(last_read, timeline_.last_read);
+  bool writes_kept = timeline_.first_write + kTimelineSlack >= point || near(first_write, timeline_.first_write);
+  expect(frame && reads_kept && writes_kept,
+         format("%s: the frame left the calibrated timeline before its point (%llu cycles after START): last R beat "
+                "%llu and first W beat %llu, calibration %llu and %llu",
+                round.text.c_str(), static_cast<unsigned long long>(point), static_cast<unsigned long long>(last_read),
+                static_cast<unsigned long long>(first_write), static_cast<unsigned long long>(timeline_.last_read),
+                static_cast<unsigned long long>(timeline_.first_write)));
+  ++points_on_timeline_;
+}
+
+// ---------------------------------------------------------------------------
 // Scenarios
 // ---------------------------------------------------------------------------
 
@@ -1572,6 +1760,7 @@ void Test::scenario_reset() {
   reset_and_probe(true);
   // Without --reset-at one reset meets half of the frame's write beats
   std::vector<AbortRound> points(1);
+  int index = 0;
   if (!o_.reset_at.empty()) {
     std::string error;
     points.clear();
@@ -1588,8 +1777,10 @@ void Test::scenario_reset() {
         return;
       }
     }
+    if (!place_tail(points, index)) {
+      return;
+    }
   }
-  int index = 0;
   for (const AbortRound& point : points) {
     Plan first = make_plan(index++);
     program(first.config);
@@ -1613,6 +1804,7 @@ void Test::scenario_reset() {
     } else {
       if (point.point == AbortRound::Point::kStart) {
         env_.run(static_cast<uint64_t>(point.value));
+        check_on_timeline(first, point);
       } else if (!run_to_point(c, point)) {
         return;
       } else {
@@ -1666,6 +1858,10 @@ void Test::scenario_reset() {
       return;
     }
     check_good(second, record, traffic, true);
+  }
+  if (points_on_timeline_) {
+    std::printf("tail sweep: %d resets placed by the calibration frame, each followed by a compared frame\n",
+                points_on_timeline_);
   }
 }
 
@@ -2059,6 +2255,9 @@ void Test::scenario_held_abort() {
     return;
   }
   int index = 0;
+  if (!place_tail(rounds, index)) {
+    return;
+  }
   int aborted = 0;
   int clean = 0;
   bool next_started = false;
@@ -2092,6 +2291,9 @@ void Test::scenario_held_abort() {
   std::printf("held aborts: %d aborted frames, %d clean frames; at the ABORT ARVALID waited %d times, reads were "
               "outstanding %d times (at most %zu) and writes %d times\n",
               aborted, clean, aborts_on_held_ar_, aborts_on_open_reads_, most_reads_at_abort_, aborts_on_open_writes_);
+  if (points_on_timeline_) {
+    std::printf("tail sweep: %d of the aborts placed by the calibration frame\n", points_on_timeline_);
+  }
   bool any_ar = false;
   bool any_r = false;
   bool any_aw = false;
@@ -2195,6 +2397,7 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   }
 
   // What is held back when the ABORT is written
+  check_on_timeline(plan, round);
   bool ended = env_.irq();
   bool ar_waiting = env_.axi.ar_waiting();
   size_t reads_open = env_.axi.reads_outstanding();
