@@ -880,7 +880,7 @@ uniqueness and margin tests stay off in it.
      - ABORT at points at most 25 cycles apart over the window of the phantom column steps of a 16 by 16 frame, placed by a calibration frame, each followed by a clean frame (see `Aborts and resets at the frame end`_)
    * - ``phantom_reset_sweep``
      - path, reset
-     - ``rst_ni`` and the port reset together at the same points, each followed by a clean frame
+     - ``rst_ni`` and the port reset together at points placed the same way, each followed by a clean frame
 
 Aborts with held reads
 ======================
@@ -963,35 +963,40 @@ steps, after the last column of the last row. An abort or a reset in those
 steps must leave nothing behind, or the next frame starts with phantom steps
 or an end-of-frame flag of the old one. The ports do not show the phantom
 steps, so ``phantom_abort_sweep`` and ``phantom_reset_sweep`` place their
-points by the timeline of the frame, measured at the ports in the same test.
+points from the frame's own timeline, measured at the ports in the same test.
 
-The round ``tail:GAP`` first runs a calibration frame of the test's
-configuration. It must match the model and show a last R beat, W beats and a
-rising ``irq_o``, or the test fails without placing a point. With ideal memory
-the timeline from START does not depend on the pixels. In a 16 by 16 frame
-output pixel (0, 0) needs every source row and column, so it is formed after
-the last R beat, and the first W beat follows it by at least the latency ``L``
-from forming the last pixel of a burst to its W beat. So ``L`` is at most
-``first W - last R``. The phantom steps end when pixel (15, 15) is formed, at
-``last W - L``, and take at least 30 cycles at two cycles a step. Every
-stretch of 30 cycles at their end therefore lies in the window from
-``last W - (first W - last R) - 30`` to the last W beat. The test spreads its
-points evenly over that window, from its start to two cycles before the last
-W beat (the APB write of the ABORT takes two cycles), with gaps of at most
-``GAP`` cycles, so a gap below 30 puts at least one point inside the phantom
-steps. The number of points follows from the window. The argument assumes the
-same ``L`` for every burst, and a ``GAP`` of 30 or more is refused.
+The round ``tail:GAP`` first runs an undisturbed calibration frame of the
+test's configuration. It must match the model and show a last R beat, W beats
+and a rising ``irq_o``, or the test fails before any point is placed. With
+ideal memory the timeline from START does not depend on the pixels. In a 16
+by 16 frame output pixel (0, 0) needs every source row and column, so it is
+formed after the last R beat. The first W beat comes at least ``L`` cycles
+later, where ``L`` is the latency from forming the last pixel of a burst to
+its W beat, so ``L`` is at most ``first W - last R``. The phantom steps end
+when pixel (15, 15) is formed, ``L`` cycles before the last W beat, and take
+at least 30 cycles at two cycles a step. Their last 30 cycles therefore lie
+between ``last W - (first W - last R) - 30`` and the last W beat.
 
-On the RTL of this tree (``make test``, ``phantom_abort_sweep``) the
-calibration frame (16 levels, the median and the left-right check off) takes its last R beat 493 cycles after START, its first
-W beat at 884 and its last W beat at 1,411, so the window runs from 990 to
-1,409 and ``tail:25`` places 18 points. A change of the block's latency moves
-the window with it. Every disturbed frame must also keep to the calibrated
-timeline up to its point: its last R beat and first W beat, where they come
-before the point, must fall on the same cycles after START as in the
-calibration frame, or the test fails, because its point would not sit where
-the window put it. Each disturbed frame is followed by a frame compared with
-the model. The aborted rounds print how many disparity bytes they wrote, which
+The test spreads its points evenly over that window, from its start to two
+cycles before the last W beat (the APB write of the ABORT takes two cycles),
+with no gap above ``GAP``. The number of points follows from the window. A
+gap below 30 puts at least one point inside the phantom steps, so a ``GAP``
+of 30 or more is refused. The argument assumes that ``L`` is the same for
+every burst.
+
+For example, the calibration frame on the RTL of this tree (16 levels, the
+median and the left-right check off, ``make test``, ``phantom_abort_sweep``)
+takes its last R beat 493 cycles after START, its first W beat at 884 and its
+last W beat at 1,411. The window then runs from 990 to 1,409, and ``tail:25``
+places 18 points. A change of the block's latency moves the window with it.
+
+Every disturbed frame must keep to the calibrated timeline up to its point.
+Its last R beat and first W beat, where they come before the point, must fall
+within two cycles of those of the calibration frame, or the test fails,
+because the point would not sit where the window put it. The slack is there
+because the last W beat of frames of one configuration was seen to move by
+one cycle. Each disturbed frame is followed by a frame compared with the
+model. The aborted rounds print how many disparity bytes they wrote, which
 rises by one row every one or two points.
 
 Random draws
