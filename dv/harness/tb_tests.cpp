@@ -32,8 +32,9 @@ constexpr uint64_t kHoldWaitLimit = 4000;
 constexpr int64_t kPhantomSteps = 15;
 constexpr int64_t kStepCycles = 2;
 constexpr int64_t kApbWriteCycles = 2;
-// Frames of one configuration under ideal memory were seen to end one cycle
-// apart, so a disturbed frame may differ from the calibration by this much
+// The last W beat of frames of one configuration under ideal memory was seen
+// to move by one cycle, so a disturbed frame may differ from the calibration
+// by this much
 constexpr uint64_t kTimelineSlack = 2;
 
 uint32_t roundup(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
