@@ -882,13 +882,40 @@ Errors and abort
 
 An R or B error response, or ``CTRL.ABORT`` while a frame runs, gives the frame
 a cause and puts it into ABORTING. Further errors while running or aborting add
-their cause bits. While aborting the block raises no new ``ar_valid`` and no new
-``aw_valid``. A request whose VALID is already high stays up until its READY
-and counts as issued, and a burst whose AW is issued or whose ``aw_valid`` is up
-sends all its W beats. Every outstanding R beat and B response is accepted. All
-other units drop their per-frame state. The frame ends when no read burst and no
-write burst is outstanding and no W beat is owed. The output planes of an
-aborted frame are partly written, and only inside the planes.
+their cause bits. New AR and AW requests stop a fixed number of cycles after
+the event (see the table below). A request whose VALID is already high stays up
+until its READY and counts as issued, and a burst whose AW is issued or whose
+``aw_valid`` is up sends all its W beats. Every outstanding R beat and B
+response is accepted. All other units drop their per-frame state. The frame
+ends when no read burst and no write burst is outstanding and no W beat is
+owed. The output planes of an aborted frame are partly written, and only inside
+the planes.
+
+A new request is presented in a cycle in which ``ar_valid`` or ``aw_valid`` is
+high and was low, or was handshaken, in the cycle before. Counting the cycle of
+the event as cycle 0, the last cycle in which a new request can be presented
+is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle 0
+     - Last new request
+   * - R beat handshaken with a response other than OKAY
+     - Cycle 3
+   * - B response handshaken with a response other than OKAY
+     - Cycle 2
+   * - Access phase of an APB write to ``CTRL`` with ABORT set and ``pstrb[0]``
+       high (``psel``, ``penable`` and ``pready`` high)
+     - Cycle 1
+
+The bound does not depend on any READY or on the state of the memory. From the
+cycle after it until a frame is launched again, ``ar_valid`` and ``aw_valid``
+are high only for requests presented by then, each held until its READY, and
+``w_valid`` is high only for W beats of those bursts. For an event that meets
+an aborting frame new requests have already stopped, and a frame that ends
+normally presents no request after its end. How long an aborting frame takes to
+end depends on the memory alone.
 
 An AXI error keeps a pending start, which launches once the failed frame has
 ended. ``CTRL.ABORT`` cancels a pending start in every state. So a driver that
