@@ -176,6 +176,8 @@ Checks in every test
      - harness, every frame
    * - A read of ``STATUS`` that shows IDLE finds the memory with nothing outstanding and no AR, AW or W valid up
      - harness, every read of ``STATUS``
+   * - No new AR or AW request later than the specification's last cycle after an R beat or B response with an error, or after an ABORT written while the memory model has a frame. A window closes at a reset, at the rise of ``irq_o`` and at a read of ``STATUS`` without BUSY, since a launch may follow each. Every test prints a ``request stop`` line with the events of each kind and the latest new request after one, and fails when it gave an error response or wrote an ABORT that the check did not see
+     - harness, every test with an error or an abort
    * - Every APB access completes without wait states
      - harness
    * - No hang within a per-frame cycle limit or 100,000 cycles without an AXI handshake. On a hang the queues and the block's status are printed
@@ -1079,8 +1081,8 @@ passed all its checks (compared with the model, written exactly once, counters
 right). Facts that only the block could see are computed in the harness from
 the reference model's planes and passed in through the exported function
 ``tmk_cover_frame``. The recovery bins combine both sides. The module counts
-error responses and resets at the port, and a bin is hit when a correct frame
-follows such an event. Every sampled frame also prints a ``frame cover:`` line
+error responses by response code and resets at the port, and a bin is hit when
+a correct frame follows such an event. Every sampled frame also prints a ``frame cover:`` line
 with its facts, so the bins a test reaches can be read from its log in any
 build.
 
@@ -1125,10 +1127,14 @@ build.
        outside policy
      - model
      - ``mesh_outside_*``, ``mesh_extreme_*``
-   * - ``read_error_recovery.seen``, ``write_error_recovery.seen``
-     - A correct frame follows an R beat or B response with SLVERR or DECERR
+   * - ``read_error_recovery`` ``slverr``, ``decerr``, ``exokay``
+     - A correct frame follows an R beat with that response
      - port, then harness
-     - ``err_read_*``, ``err_write_*``
+     - ``err_read_slverr``, ``err_read_decerr_pending``, ``err_read_exokay``
+   * - ``write_error_recovery`` ``slverr``, ``decerr``, ``exokay``
+     - A correct frame follows a B response with that response
+     - port, then harness
+     - ``err_write_slverr_pending``, ``err_write_decerr``, ``err_write_exokay``
    * - ``reset_recovery.seen``
      - A correct frame follows a reset that met bursts outstanding at the port
      - port, then harness

@@ -32,27 +32,30 @@ module tmk_tb_cover
   localparam int StatusHold = 4;
   localparam int IntOverrun = 2;
   localparam int CountWidth = 16;
+  localparam int ErrorKindFirst = int'(AxiRespExOkay);
+  localparam int ErrorKindLast = int'(AxiRespDecErr);
 
   // Port events
   logic apb_read;
-  logic read_error;
-  logic write_error;
+  logic read_beat;
+  logic write_response;
 
-  assign apb_read    = psel_i && penable_i && pready_o && !pwrite_i;
-  assign read_error  = r_valid_i && r_ready_o && r_resp_i[1];
-  assign write_error = b_valid_i && b_ready_o && b_resp_i[1];
+  assign apb_read       = psel_i && penable_i && pready_o && !pwrite_i;
+  assign read_beat      = r_valid_i && r_ready_o;
+  assign write_response = b_valid_i && b_ready_o;
 
   // Bursts outstanding at the port
   logic [CountWidth-1:0] reads_open = '0;
   logic [CountWidth-1:0] writes_open = '0;
 
   // Event counts. The frame sample compares them with the counts at the last
-  // correct frame, so the counters have one writer each.
-  logic [CountWidth-1:0] read_errors = '0;
-  logic [CountWidth-1:0] write_errors = '0;
+  // correct frame, so the counters have one writer each. Errors are counted
+  // by response code, so that EXOKAY, SLVERR and DECERR recoveries are told apart.
+  logic [CountWidth-1:0] read_errors[ErrorKindFirst:ErrorKindLast] = '{default: '0};
+  logic [CountWidth-1:0] write_errors[ErrorKindFirst:ErrorKindLast] = '{default: '0};
   logic [CountWidth-1:0] mid_frame_resets = '0;
-  logic [CountWidth-1:0] read_errors_before = '0;
-  logic [CountWidth-1:0] write_errors_before = '0;
+  logic [CountWidth-1:0] read_errors_before[ErrorKindFirst:ErrorKindLast] = '{default: '0};
+  logic [CountWidth-1:0] write_errors_before[ErrorKindFirst:ErrorKindLast] = '{default: '0};
   logic [CountWidth-1:0] mid_frame_resets_before = '0;
 
   // A reset counts as mid-frame when it meets bursts that the port still owes
@@ -68,8 +71,10 @@ module tmk_tb_cover
           - CountWidth'(r_valid_i && r_ready_o && r_last_i);
       writes_open <= writes_open + CountWidth'(aw_valid_o && aw_ready_i)
           - CountWidth'(b_valid_i && b_ready_o);
-      read_errors <= read_errors + CountWidth'(read_error);
-      write_errors <= write_errors + CountWidth'(write_error);
+      for (int kind = ErrorKindFirst; kind <= ErrorKindLast; kind++) begin
+        read_errors[kind] <= read_errors[kind] + CountWidth'(read_beat && r_resp_i == 2'(kind));
+        write_errors[kind] <= write_errors[kind] + CountWidth'(write_response && b_resp_i == 2'(kind));
+      end
     end
   end
 
@@ -99,7 +104,7 @@ module tmk_tb_cover
 
   // Facts of a correct frame. The harness computes those that only the block
   // could see from the reference model and passes them in.
-  int   levels;
+  int levels;
   logic lr_on;
   logic median_on;
   logic refine_zero;
@@ -112,8 +117,9 @@ module tmk_tb_cover
   logic margin_only;
   logic disparity_split;
   logic confidence_split;
-  logic after_read_error;
-  logic after_write_error;
+  // Error responses since the last correct frame, one bit per response code
+  logic [ErrorKindLast:ErrorKindFirst] after_read_error;
+  logic [ErrorKindLast:ErrorKindFirst] after_write_error;
   logic after_reset;
 
   covergroup frame_cover;
@@ -134,8 +140,16 @@ module tmk_tb_cover
     margin_over_ratio: coverpoint margin_only {bins failed = {1};}
     disparity_page_split: coverpoint disparity_split {bins seen = {1};}
     confidence_page_split: coverpoint confidence_split {bins seen = {1};}
-    read_error_recovery: coverpoint after_read_error {bins seen = {1};}
-    write_error_recovery: coverpoint after_write_error {bins seen = {1};}
+    read_error_recovery: coverpoint after_read_error {
+      wildcard bins exokay = {3'b??1};
+      wildcard bins slverr = {3'b?1?};
+      wildcard bins decerr = {3'b1??};
+    }
+    write_error_recovery: coverpoint after_write_error {
+      wildcard bins exokay = {3'b??1};
+      wildcard bins slverr = {3'b?1?};
+      wildcard bins decerr = {3'b1??};
+    }
     reset_recovery: coverpoint after_reset {bins seen = {1};}
   endgroup
 
@@ -148,22 +162,24 @@ module tmk_tb_cover
       input int refine_high, input int left_edge, input int gray, input int outside,
       input int outside_policy, input int tie_fail, input int margin_fail, input int disparity_page,
       input int confidence_page);
-    levels            = frame_levels;
-    lr_on             = lr != 0;
-    median_on         = median != 0;
-    refine_zero       = refine_low != 0;
-    refine_top        = refine_high != 0;
-    left_edge_win     = left_edge != 0;
-    gray_uniform      = gray != 0;
-    outside_seen      = outside != 0;
-    outside_invalid   = outside_policy != 0;
-    unique_tie        = tie_fail != 0;
-    margin_only       = margin_fail != 0;
-    disparity_split   = disparity_page != 0;
-    confidence_split  = confidence_page != 0;
-    after_read_error  = read_errors != read_errors_before;
-    after_write_error = write_errors != write_errors_before;
-    after_reset       = mid_frame_resets != mid_frame_resets_before;
+    levels           = frame_levels;
+    lr_on            = lr != 0;
+    median_on        = median != 0;
+    refine_zero      = refine_low != 0;
+    refine_top       = refine_high != 0;
+    left_edge_win    = left_edge != 0;
+    gray_uniform     = gray != 0;
+    outside_seen     = outside != 0;
+    outside_invalid  = outside_policy != 0;
+    unique_tie       = tie_fail != 0;
+    margin_only      = margin_fail != 0;
+    disparity_split  = disparity_page != 0;
+    confidence_split = confidence_page != 0;
+    for (int kind = ErrorKindFirst; kind <= ErrorKindLast; kind++) begin
+      after_read_error[kind]  = read_errors[kind] != read_errors_before[kind];
+      after_write_error[kind] = write_errors[kind] != write_errors_before[kind];
+    end
+    after_reset = mid_frame_resets != mid_frame_resets_before;
     frame.sample();
     read_errors_before      = read_errors;
     write_errors_before     = write_errors;
