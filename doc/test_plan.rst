@@ -826,6 +826,12 @@ uniqueness and margin tests stay off in it.
    * - ``skid_abort_write_owed``
      - regs, path, errors
      - ABORT while output rows are written with AWVALID waiting on a held AWREADY, with W beats owed to accepted bursts on a held WREADY, with both, and with W and B held. Every waiting AW must be accepted and every owed W beat sent before the frame ends
+   * - ``held_error_reads``
+     - regs, path, errors
+     - SLVERR instead of an ABORT, given to a read burst withheld while ARREADY is held, after every sixth read burst from 4 to 64. The error reaches the block when the holds end, in the same cycles as the requests that waited, which tests the bound on new requests after an R error
+   * - ``held_error_writes``
+     - regs, path, errors
+     - SLVERR instead of an ABORT, given to the next B response owed while AWREADY is held and B withheld, at output rows 2 to 44 in steps of 6, which tests the same bound after a B error
    * - ``reset_port_mid_frame``
      - path, reset
      - ``rst_ni`` and the port reset together in mid-frame with transactions in flight, APB access in the first cycle after reset, registers back at reset values, then a correct frame
@@ -929,7 +935,10 @@ one of the two.
 The holds then last 4 to 40 cycles more before the ABORT and 0 to 120 after
 it, drawn from the seed, so that the client skids fill up behind a waiting AR.
 With ``/err`` a withheld burst answers SLVERR, so the cause is ABORT and
-RD_SLVERR. With ``/pend`` the next frame's START is written while the aborted
+RD_SLVERR. With ``/rerr`` (which needs ``/r``) or ``/werr`` (which needs
+``/b``) no ABORT is written. A withheld read burst, or the next B response
+owed, answers SLVERR instead, so the cause is RD_SLVERR or WR_SLVERR alone.
+``STATUS`` must then show BUSY without ABORTING until the holds end. With ``/pend`` the next frame's START is written while the aborted
 frame drains, and that frame runs next. When R is released, every burst whose
 latency has passed competes for each beat, so the withheld data returns
 interleaved and out of order.

@@ -233,6 +233,18 @@ bool AxiMemory::fail_outstanding_read(uint32_t response) {
   return true;
 }
 
+bool AxiMemory::fail_outstanding_write(uint32_t response) {
+  uint32_t* next = !responses_.empty()        ? &responses_.front().response
+                   : !write_address_.empty() ? &write_address_.front().response
+                                             : nullptr;
+  if (!next) {
+    return false;
+  }
+  *next = response;
+  ++cover_.error_responses;
+  return true;
+}
+
 bool AxiMemory::quiet() const {
   return reads_.empty() && write_address_.empty() && write_data_.empty() && responses_.empty() && !drive_.r_valid &&
          !drive_.b_valid;

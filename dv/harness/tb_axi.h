@@ -244,6 +244,8 @@ class AxiMemory {
   // Gives the beats not yet sent of one outstanding read burst the response,
   // preferring a burst with no beat sent. Returns false when none is outstanding.
   bool fail_outstanding_read(uint32_t response);
+  // Gives the next B response owed the response. Returns false when no write burst is open.
+  bool fail_outstanding_write(uint32_t response);
 
   // One clock: checks the sample and applies its handshakes, then decides the next drive
   void clock(const AxiSample& sample, uint64_t cycle);

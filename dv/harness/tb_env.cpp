@@ -109,6 +109,7 @@ void Env::tick() {
   if (!reset_n_ && (apb_ready_ || irq_now)) {
     failures.fail(cycle_, format("reset: PREADY %d irq_o %d while rst_ni is low", apb_ready_, irq_now));
   }
+  watch_requests(s, d, reset_n_ && irq_now && !previous_irq_);
   axi.clock(s, cycle_);
   if (reset_n_ && irq_now && !previous_irq_) {
     irq_rise_cycle_ = cycle_;
@@ -169,6 +170,10 @@ uint32_t Env::read(uint32_t offset, bool* slverr) {
     failures.fail(cycle_, format("STATUS 0x%02x shows IDLE while a transfer is in flight at the port\n%s", value,
                                  axi.dump().c_str()));
   }
+  // No frame is running or aborting, so the next request may come from a launch
+  if (offset == tmk::reg::kStatus && reset_n_ && !(value & kStatusBusy)) {
+    stop_events_.clear();
+  }
   return value;
 }
 
@@ -212,6 +217,62 @@ uint32_t Env::access(bool write, uint32_t offset, uint32_t value, uint32_t strob
     failures.fail(cycle_, format("APB: %s of 0x%03x answered PSLVERR", kind, offset));
   }
   return apb_data_;
+}
+
+// Checks every new AR and AW request against the events that stop them. The
+// window of an event closes at a reset, at the rise of irq_o or at a STATUS
+// read without BUSY, because a launch can follow each of them. An ABORT counts
+// only while the memory model has a frame, since an ABORT while idle stops
+// nothing and a later START launches without an interrupt in between.
+void Env::watch_requests(const AxiSample& s, const AxiDrive& d, bool irq_rise) {
+  if (!reset_n_ || irq_rise) {
+    stop_events_.clear();
+  }
+  if (!reset_n_) {
+    ar_held_ = false;
+    aw_held_ = false;
+    return;
+  }
+
+  // Events of this cycle
+  auto add = [this](RequestStop::Kind kind) {
+    stop_events_.push_back({kind, cycle_, false});
+    ++request_stop_.events[kind];
+  };
+  if (d.r_valid && s.r_ready && d.r_resp != 0) {
+    add(RequestStop::kReadError);
+  }
+  if (d.b_valid && s.b_ready && d.b_resp != 0) {
+    add(RequestStop::kWriteError);
+  }
+  bool abort_write = top_->psel_i && top_->penable_i && top_->pwrite_i && apb_ready_ &&
+                     top_->paddr_i == tmk::reg::kCtrl && (top_->pwdata_i & kCtrlAbort) && (top_->pstrb_i & 1);
+  if (abort_write && axi.has_current()) {
+    add(RequestStop::kAbort);
+  }
+
+  // A new request is high now and was low, or was handshaken, in the cycle before
+  bool new_ar = s.ar.valid && !ar_held_;
+  bool new_aw = s.aw.valid && !aw_held_;
+  ar_held_ = s.ar.valid && !s.ar.ready;
+  aw_held_ = s.aw.valid && !s.aw.ready;
+  if (!new_ar && !new_aw) {
+    return;
+  }
+  const char* what = new_ar && new_aw ? "new ARVALID and AWVALID" : new_ar ? "new ARVALID" : "new AWVALID";
+  for (StopEvent& event : stop_events_) {
+    uint64_t delay = cycle_ - event.cycle;
+    int64_t& latest = request_stop_.latest[event.kind];
+    latest = std::max(latest, static_cast<int64_t>(delay));
+    if (delay > RequestStop::kLastRequest[event.kind] && !event.reported) {
+      event.reported = true;
+      failures.fail(cycle_, format("%s %llu cycles after the %s handshaken in cycle %llu, where the specification's "
+                                   "last new request is %llu cycles after",
+                                   what, static_cast<unsigned long long>(delay), RequestStop::kNames[event.kind],
+                                   static_cast<unsigned long long>(event.cycle),
+                                   static_cast<unsigned long long>(RequestStop::kLastRequest[event.kind])));
+    }
+  }
 }
 
 void Env::cover_frame(const FrameFacts& facts) {

@@ -5,6 +5,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "tb_axi.h"
 #include "tb_util.h"
@@ -59,6 +60,20 @@ struct FrameFacts {
   bool confidence_page_split = false;
 };
 
+// New AR and AW requests after the events that stop them. For an event in
+// cycle 0 the specification (Frame sequence, Errors and abort) allows a new
+// request up to the cycle given here, and none after it until a frame is
+// launched again.
+struct RequestStop {
+  enum Kind { kReadError, kWriteError, kAbort, kKinds };
+  static constexpr const char* kNames[kKinds] = {"R error", "B error", "ABORT"};
+  static constexpr uint64_t kLastRequest[kKinds] = {3, 2, 1};
+
+  uint64_t events[kKinds] = {0, 0, 0};
+  // Latest new request seen after an event of each kind, in cycles from the event
+  int64_t latest[kKinds] = {-1, -1, -1};
+};
+
 class Env {
  public:
   Env(int argc, char** argv, uint64_t seed);
@@ -102,12 +117,21 @@ class Env {
   // Samples the frame cover points of tmk_tb_cover
   void cover_frame(const FrameFacts& facts);
 
+  const RequestStop& request_stop() const { return request_stop_; }
+
   // Stops a test that cannot continue; the state of the queues is printed
   void hang(const std::string& what);
   bool sva_failed() const;
 
  private:
   uint32_t access(bool write, uint32_t offset, uint32_t value, uint32_t strobes, bool* slverr);
+  void watch_requests(const AxiSample& s, const AxiDrive& d, bool irq_rise);
+
+  struct StopEvent {
+    RequestStop::Kind kind;
+    uint64_t cycle;
+    bool reported;
+  };
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtmk_tb> top_;
@@ -121,6 +145,11 @@ class Env {
   uint32_t apb_data_ = 0;
   bool sva_reported_ = false;
   bool in_hang_ = false;
+  // Events since the last launch could have happened, and the request channels of the last sample
+  std::vector<StopEvent> stop_events_;
+  RequestStop request_stop_;
+  bool ar_held_ = false;
+  bool aw_held_ = false;
 };
 
 }  // namespace tb

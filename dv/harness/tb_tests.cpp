@@ -153,6 +153,10 @@ struct AbortRound {
   bool hold_aw = false;
   bool hold_w = false;
   bool read_error = false;
+  // An error response takes the place of the ABORT: on a withheld read burst,
+  // or on the next B response owed
+  bool error_read = false;
+  bool error_write = false;
   bool start_pending = false;
   // Cycles from reaching the point to the ABORT, without the random lead, or -1
   int64_t delay = -1;
@@ -213,6 +217,10 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
         round.hold_w = true;
       } else if (flag == "err") {
         round.read_error = true;
+      } else if (flag == "rerr") {
+        round.error_read = true;
+      } else if (flag == "werr") {
+        round.error_write = true;
       } else if (flag == "pend") {
         round.start_pending = true;
       } else if (flag == "clean") {
@@ -225,6 +233,12 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
     // The error beat must come after the ABORT, so its read is withheld
     if (round.read_error && !round.hold_r) {
       error = token + ": err needs r";
+      return false;
+    }
+    // The error must wait behind the hold, so that it meets the requests the hold kept back
+    if ((round.error_read && !round.hold_r) || (round.error_write && !round.hold_b) ||
+        (round.error_read + round.error_write + round.read_error > 1)) {
+      error = token + ": rerr needs r, werr needs b, and err, rerr and werr exclude each other";
       return false;
     }
     // A delay after the point takes the range instead of the point's value
@@ -386,6 +400,8 @@ class Test {
   int aborts_on_open_writes_ = 0;
   int aborts_on_waiting_aw_ = 0;
   int aborts_on_owed_w_ = 0;
+  // Whether a held-abort round writes ABORT rather than giving an error response
+  bool held_rounds_abort_ = false;
   size_t most_reads_at_abort_ = 0;
   tmk::AccuracyTable accuracy_{{"block", "fixed-point model", "double model"}};
 };
@@ -2066,6 +2082,7 @@ void Test::scenario_held_abort() {
   for (size_t i = 0; i < rounds.size(); ++i) {
     const AbortRound& round = rounds[i];
     if (round.point != AbortRound::Point::kClean) {
+      held_rounds_abort_ |= !round.error_read && !round.error_write;
       if (!abort_round(round, index, next)) {
         return;
       }
@@ -2202,17 +2219,27 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   bool aw_waiting = env_.axi.aw_waiting();
   size_t w_owed = env_.axi.writes_waiting_for_data();
   uint64_t abort_cycle = env_.cycle();
-  env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  bool error_only = round.error_read || round.error_write;
   uint32_t expected_cause = tmk::cause::kAbort;
+  if (error_only) {
+    // Nothing of the error reaches the block until the hold ends
+    bool given = round.error_read ? env_.axi.fail_outstanding_read(2) : env_.axi.fail_outstanding_write(2);
+    expect(given, format("%s: no %s outstanding to answer with SLVERR", round.text.c_str(),
+                         round.error_read ? "read burst" : "write burst"));
+    expected_cause = round.error_read ? tmk::cause::kReadSlverr : tmk::cause::kWriteSlverr;
+  } else {
+    env_.write(tmk::reg::kCtrl, kCtrlAbort);
+  }
   if (round.read_error) {
     expect(env_.axi.fail_outstanding_read(2), format("%s: no read burst outstanding to answer with SLVERR", round.text.c_str()));
     expected_cause |= tmk::cause::kReadSlverr;
   }
   uint32_t status = env_.read(tmk::reg::kStatus);
-  std::printf("round %s: %s, ABORT at cycle %llu, %llu cycles after START, held %llu cycles before and %llu after; "
+  std::printf("round %s: %s, %s at cycle %llu, %llu cycles after START, held %llu cycles before and %llu after; "
               "at the ABORT ARVALID waiting %d, %zu reads and %zu writes outstanding, AWVALID waiting %d, %zu accepted "
               "bursts owed W beats, STATUS 0x%02x\n",
-              round.text.c_str(), describe(plan).c_str(), static_cast<unsigned long long>(abort_cycle),
+              round.text.c_str(), describe(plan).c_str(),
+              error_only ? "SLVERR given to a withheld response" : "ABORT", static_cast<unsigned long long>(abort_cycle),
               static_cast<unsigned long long>(abort_cycle - plan.start_cycle), static_cast<unsigned long long>(before),
               static_cast<unsigned long long>(after), ar_waiting, reads_open, writes_open, aw_waiting, w_owed, status);
   expect(!ended, format("%s: the frame ended before its ABORT, move the point earlier", round.text.c_str()));
@@ -2236,7 +2263,11 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
     expect(!(round.hold_aw && round.hold_w) || aw_waiting || w_owed > 0,
            format("%s: neither AWVALID waiting nor W beats owed at the ABORT", round.text.c_str()));
   }
-  if (ar_waiting || reads_open > 0 || writes_open > 0 || aw_waiting) {
+  if (error_only) {
+    expect((status & (kStatusBusy | kStatusAborting)) == kStatusBusy,
+           format("%s: STATUS 0x%02x while the error response is withheld, expected BUSY without ABORTING",
+                  round.text.c_str(), status));
+  } else if (ar_waiting || reads_open > 0 || writes_open > 0 || aw_waiting) {
     expect((status & (kStatusBusy | kStatusAborting)) == (kStatusBusy | kStatusAborting),
            format("%s: STATUS 0x%02x after ABORT with transfers held, expected BUSY and ABORTING", round.text.c_str(),
                   status));
@@ -2317,6 +2348,23 @@ void Test::report_cover() {
               "with AWVALID up %llu, with WVALID up %llu, with a B response due %llu\n",
               static_cast<unsigned long long>(c.most_writes), static_cast<unsigned long long>(c.held_aw_cycles),
               static_cast<unsigned long long>(c.held_w_cycles), static_cast<unsigned long long>(c.held_b_cycles));
+  const RequestStop& stop = env_.request_stop();
+  std::string stops;
+  for (int kind = 0; kind < RequestStop::kKinds; ++kind) {
+    stops += format("%s%s %llu, %s, %llu", kind ? "; " : "", RequestStop::kNames[kind],
+                    static_cast<unsigned long long>(stop.events[kind]),
+                    stop.latest[kind] < 0 ? "none" : std::to_string(stop.latest[kind]).c_str(),
+                    static_cast<unsigned long long>(RequestStop::kLastRequest[kind]));
+  }
+  std::printf("request stop (events, latest new AR or AW in cycles after one, the specification's last): %s\n",
+              stops.c_str());
+  if (c.error_responses > 0) {
+    expect(stop.events[RequestStop::kReadError] + stop.events[RequestStop::kWriteError] > 0,
+           "request stop: error responses were given, but none was handshaken");
+  }
+  if (o_.scenario == "abort" || (o_.scenario == "held-abort" && held_rounds_abort_) || o_.reset_order == "abort") {
+    expect(stop.events[RequestStop::kAbort] > 0, "request stop: no ABORT was written while a frame was current");
+  }
   const std::pair<const char*, uint64_t> patterns[] = {{"aw", c.held_aw_cycles}, {"w", c.held_w_cycles}, {"b", c.held_b_cycles}};
   for (const auto& pattern : patterns) {
     if (env_.axi.has_hold_pattern(pattern.first)) {
