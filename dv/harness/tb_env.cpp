@@ -266,8 +266,8 @@ void Env::watch_requests(const AxiSample& s, const AxiDrive& d, bool irq_rise) {
     latest = std::max(latest, static_cast<int64_t>(delay));
     if (delay > RequestStop::kLastRequest[event.kind] && !event.reported) {
       event.reported = true;
-      failures.fail(cycle_, format("%s %llu cycles after the %s handshaken in cycle %llu, where the specification's "
-                                   "last new request is %llu cycles after",
+      failures.fail(cycle_, format("%s at event + %llu (%s handshaken in cycle %llu), past the specification's last "
+                                   "new request at event + %llu",
                                    what, static_cast<unsigned long long>(delay), RequestStop::kNames[event.kind],
                                    static_cast<unsigned long long>(event.cycle),
                                    static_cast<unsigned long long>(RequestStop::kLastRequest[event.kind])));
