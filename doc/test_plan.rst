@@ -938,8 +938,9 @@ With ``/err`` a withheld burst answers SLVERR, so the cause is ABORT and
 RD_SLVERR. With ``/rerr`` (which needs ``/r``) or ``/werr`` (which needs
 ``/b``) no ABORT is written. A withheld read burst, or the next B response
 owed, answers SLVERR instead, so the cause is RD_SLVERR or WR_SLVERR alone.
-``STATUS`` must then show BUSY without ABORTING until the holds end. With ``/pend`` the next frame's START is written while the aborted
-frame drains, and that frame runs next. When R is released, every burst whose
+``STATUS`` must then show BUSY without ABORTING until the holds end. With
+``/pend`` the next frame's START is written while the aborted frame drains,
+and that frame runs next. When R is released, every burst whose
 latency has passed competes for each beat, so the withheld data returns
 interleaved and out of order.
 
@@ -1091,9 +1092,9 @@ right). Facts that only the block could see are computed in the harness from
 the reference model's planes and passed in through the exported function
 ``tmk_cover_frame``. The recovery bins combine both sides. The module counts
 error responses by response code and resets at the port, and a bin is hit when
-a correct frame follows such an event. Every sampled frame also prints a ``frame cover:`` line
-with its facts, so the bins a test reaches can be read from its log in any
-build.
+a correct frame follows such an event. Every sampled frame also prints a
+``frame cover:`` line with its facts, so the bins a test reaches can be read
+from its log in any build.
 
 .. list-table::
    :header-rows: 1
