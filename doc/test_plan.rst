@@ -176,6 +176,8 @@ Checks in every test
      - harness, every frame
    * - A read of ``STATUS`` that shows IDLE finds the memory with nothing outstanding and no AR, AW or W valid up
      - harness, every read of ``STATUS``
+   * - No new AR or AW request later than the specification's last cycle after an R beat or B response with an error, or after an ABORT written while the memory model has a frame. A window closes at a reset, at the rise of ``irq_o`` and at a read of ``STATUS`` without BUSY, since a launch may follow each. Every test prints a ``request stop`` line with the events of each kind and the latest new request after one, and fails when it gave an error response or wrote an ABORT that the check did not see
+     - harness, every test with an error or an abort
    * - Every APB access completes without wait states
      - harness
    * - No hang within a per-frame cycle limit or 100,000 cycles without an AXI handshake. On a hang the queues and the block's status are printed
@@ -834,6 +836,12 @@ uniqueness and margin tests stay off in it.
    * - ``skid_abort_write_owed``
      - regs, path, errors
      - ABORT while output rows are written with AWVALID waiting on a held AWREADY, with W beats owed to accepted bursts on a held WREADY, with both, and with W and B held. Every waiting AW must be accepted and every owed W beat sent before the frame ends
+   * - ``held_error_reads``
+     - regs, path, errors
+     - SLVERR instead of an ABORT, given to a read burst withheld while ARREADY is held, after every sixth read burst from 4 to 64. The error reaches the block when the holds end, in the same cycles as the requests that waited, which tests the bound on new requests after an R error
+   * - ``held_error_writes``
+     - regs, path, errors
+     - SLVERR instead of an ABORT, given to the next B response owed while AWREADY is held and B withheld, at output rows 2 to 44 in steps of 6, which tests the same bound after a B error
    * - ``reset_port_mid_frame``
      - path, reset
      - ``rst_ni`` and the port reset together in mid-frame with transactions in flight, APB access in the first cycle after reset, registers back at reset values, then a correct frame
@@ -939,8 +947,12 @@ one of the two.
 The holds then last 4 to 40 cycles more before the ABORT and 0 to 120 after
 it, drawn from the seed, so that the client skids fill up behind a waiting AR.
 With ``/err`` a withheld burst answers SLVERR, so the cause is ABORT and
-RD_SLVERR. With ``/pend`` the next frame's START is written while the aborted
-frame drains, and that frame runs next. When R is released, every burst whose
+RD_SLVERR. With ``/rerr`` (which needs ``/r``) or ``/werr`` (which needs
+``/b``) no ABORT is written. A withheld read burst, or the next B response
+owed, answers SLVERR instead, so the cause is RD_SLVERR or WR_SLVERR alone.
+``STATUS`` must then show BUSY without ABORTING until the holds end. With
+``/pend`` the next frame's START is written while the aborted frame drains,
+and that frame runs next. When R is released, every burst whose
 latency has passed competes for each beat, so the withheld data returns
 interleaved and out of order.
 
@@ -1140,10 +1152,10 @@ passed all its checks (compared with the model, written exactly once, counters
 right). Facts that only the block could see are computed in the harness from
 the reference model's planes and passed in through the exported function
 ``tmk_cover_frame``. The recovery bins combine both sides. The module counts
-error responses and resets at the port, and a bin is hit when a correct frame
-follows such an event. Every sampled frame also prints a ``frame cover:`` line
-with its facts, so the bins a test reaches can be read from its log in any
-build.
+error responses by response code and resets at the port, and a bin is hit when
+a correct frame follows such an event. Every sampled frame also prints a
+``frame cover:`` line with its facts, so the bins a test reaches can be read
+from its log in any build.
 
 .. list-table::
    :header-rows: 1
@@ -1186,10 +1198,14 @@ build.
        outside policy
      - model
      - ``mesh_outside_*``, ``mesh_extreme_*``
-   * - ``read_error_recovery.seen``, ``write_error_recovery.seen``
-     - A correct frame follows an R beat or B response with SLVERR or DECERR
+   * - ``read_error_recovery`` ``slverr``, ``decerr``, ``exokay``
+     - A correct frame follows an R beat with that response
      - port, then harness
-     - ``err_read_*``, ``err_write_*``
+     - ``err_read_slverr``, ``err_read_decerr_pending``, ``err_read_exokay``
+   * - ``write_error_recovery`` ``slverr``, ``decerr``, ``exokay``
+     - A correct frame follows a B response with that response
+     - port, then harness
+     - ``err_write_slverr_pending``, ``err_write_decerr``, ``err_write_exokay``
    * - ``reset_recovery.seen``
      - A correct frame follows a reset that met bursts outstanding at the port
      - port, then harness
