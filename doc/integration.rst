@@ -536,9 +536,10 @@ only once every burst it issued has completed, so nothing of it arrives later.
      - Waits for ``STATUS.IDLE``, then programs and starts the next frame.
 
 ``CTRL.ABORT`` cancels a pending start in every state and gives a running
-frame the cause ABORT. The block then raises no new AR or AW, but a request
-whose VALID is already up stays up until its READY, and a burst whose AW is
-raised or accepted sends all its W beats (section "Errors and abort"). When
+frame the cause ABORT. From the cycles given in section "Errors and abort" on,
+the block raises no new AR or AW, but a request whose VALID is already up stays
+up until its READY, and a burst whose AW is raised or accepted sends all its W
+beats. When
 ``STATUS.IDLE`` is set, no read or write of the instance is outstanding and no
 frame will launch. This is the state in which software may assert ``rst_ni``
 under the second reset rule, and from which the next START runs a correct

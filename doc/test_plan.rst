@@ -1395,12 +1395,13 @@ reads of a frame launched in the cycle after its predecessor ended may be
 counted to the predecessor. The burst and miss counters are therefore compared
 only for frames that are not back to back.
 
-The phantom sweeps place their points by the timeline of a 16 by 16 frame with
-ideal memory as measured on this RTL (last W beat 1,411 cycles after START). If
-the latency changes, the points can miss the 15 phantom column steps without
-failing. The check that no read is outstanding when a frame ends normally
-passes with a wide margin in every test, because reads end thousands of cycles
-before the last B. The specification gives no bound from an error response or
-ABORT to the last new AWVALID, so that delay is not checked to the cycle.
-EXOKAY responses end the frame as SLVERR and are tested, but the
-error-recovery cover bins do not count them.
+The phantom sweeps place their window by an argument from port events (see
+`Aborts and resets at the frame end`_), which assumes one write latency for
+every burst and at least two cycles a column step, and holds for a 16 by 16
+frame only. They put at least one point, not every cycle, inside the phantom
+steps. The check that no read is outstanding when a frame ends normally passes
+with a wide margin in every test, because reads end thousands of cycles before
+the last B. The request-stop check (section "Errors and abort" of the
+specification) sees a request near its limit only in ``held_error_reads``,
+``held_error_writes`` and ``skid_abort_after_start``, where each reaches its
+limit exactly, and in most error tests no request follows the error at all.

@@ -449,6 +449,25 @@ module tmk_top
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     between_frames_q && !frame_abort |-> client_req_valid == '0 && rd_req_valid == '0)
   else $error("tmk_top: read request between frames");
+
+  // A burst decided in the cycle of an abort shows its AW one cycle later, so
+  // the write side is checked from the second cycle between frames on
+  logic settled_q;
+  logic aw_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q    <= 1'b1;
+      aw_waiting_q <= 1'b0;
+    end else begin
+      settled_q    <= between_frames_q;
+      aw_waiting_q <= axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    between_frames_q && settled_q && axi_req_o.aw_valid |-> aw_waiting_q)
+  else $error("tmk_top: new write burst between frames");
 `endif
 
 endmodule

@@ -350,14 +350,17 @@ tree had not finished when this was written.
 - The census ring reads one column every two cycles at every level count, and
   at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
-- Some harness checks are weaker than they look. The phantom sweeps place their
-  points by the frame timeline measured on this RTL and can miss the phantom
-  steps without failing if the latency changes, and the check that no read is
-  outstanding at a normal frame end passes with a wide margin. The delay from
-  an error or ABORT to the last new AWVALID is not checked to the cycle,
-  because the specification gives no bound, and the error-recovery cover bins
-  do not count EXOKAY (see the [test plan](doc/test_plan.rst), section "Not
-  covered").
+- Some harness checks are weaker than they look. The phantom sweeps place
+  their points from a calibration frame that each test runs first, but the
+  ports do not show the phantom steps, so their window rests on an argument
+  (one write latency for every burst, at least two cycles a column step, a 16
+  by 16 frame) and the sweep puts at least one point, not every cycle, inside
+  the steps. The check that no read is outstanding at a normal frame end passes
+  with a wide margin. The last new AR or AW after an error or ABORT is checked
+  in every test against the specification's 3, 2 and 1 cycles, but only
+  `held_error_reads`, `held_error_writes` and `skid_abort_after_start` raise a
+  request near the event, and each reaches its limit exactly (see the
+  [test plan](doc/test_plan.rst), section "Not covered").
 - The reference model's own test checks a 1280x96 frame at 128 levels against
   20 s of process CPU time (`make model-test`), so other jobs on the machine do
   not fail it on time alone. It measured 1.00 s alone and 1.00 to 1.10 s beside
