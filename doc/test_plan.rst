@@ -91,6 +91,17 @@ hash of its address, so the padding beyond a row and the bytes after the last
 mesh node are never zero by chance. The AXI side serves any number of read IDs
 and queues writes in AW order, matching W beats that arrive before their AW.
 
+Frames alternate between two address regions, so two consecutive frames never
+share an address, and a test that queues a frame whose planes meet those of the
+frame before fails. The memory gives every AR and AW to the frame whose read
+windows or output rows hold its address, and every R beat and B response to the
+frame of its request. The first request of a queued frame moves the port to
+that frame. At that moment nothing of the frame before may be outstanding,
+because a frame launches only after its predecessor has ended. The rise of
+``irq_o`` then closes the older frame's count. A frame that issues its first
+reads before the interrupt of the frame before it is therefore counted exactly,
+and back-to-back tests print how many of their frames did.
+
 .. list-table::
    :header-rows: 1
 
@@ -182,8 +193,14 @@ Checks in every test
      - harness
    * - Record sequence number, cause and configuration errors, and ``INT_STATUS.ERROR`` agreeing with the cause
      - every frame
-   * - ``REC_RD_BURSTS`` and ``REC_WR_BURSTS`` equal the AR and AW handshakes seen, ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` the line reads of the left planes and of the right plane, ``REC_INVALID`` the model's invalid count
-     - frames that are not back to back (and with ``--compare all`` for the invalid count)
+   * - ``REC_RD_BURSTS`` and ``REC_WR_BURSTS`` equal the frame's AR and AW handshakes, ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` its line reads of the left planes and of the right plane, and every AW of the frame has its B response within the frame
+     - every frame, good, failed or aborted, back to back or not
+   * - The first AR or AW of a frame finds nothing of the frame before it outstanding (no read, no write without its B, no W beat waiting), whether or not ``irq_o`` has risen yet
+     - harness, every frame that follows another
+   * - Every source line that holds a bilinear tap of nonzero weight (from the meshes in memory and the rectification formula) is fetched in the frame, every beat of every node row window is read, the write bursts ending on a 4 KB boundary inside a row equal the boundaries that the layout puts inside rows, and the counters are at least what these need
+     - every good frame
+   * - ``REC_INVALID`` equal to the model's invalid count
+     - every good frame with ``--compare all``
    * - Disparity, validity and confidence of every pixel equal the model's
      - every good frame
 
@@ -767,6 +784,9 @@ uniqueness and margin tests stay off in it.
    * - ``full_vertical_b2b_vary``
      - all but regs
      - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
+   * - ``counters_b2b_page_vary``
+     - all but regs
+     - Four back-to-back frames with new sizes, ranges, census patterns and post-processing, rows starting just below 4 KB boundaries and ideal memory, so that nothing at the port delays the next frame's first reads. Every record's counters are compared with the traffic of its own frame
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
@@ -937,10 +957,10 @@ After each aborted frame the test does what a driver must. It waits for
 is full, reads the record (sequence number, cause, no configuration error,
 ``REC_CYCLES`` within the harness's count, ``REC_RD_BURSTS`` and
 ``REC_WR_BURSTS`` equal to the AR and AW handshakes, ``REC_MISS_LEFT`` and
-``REC_MISS_RIGHT`` equal to the line reads of each cache) and acknowledges it. It
-then polls for ``STATUS.IDLE`` and checks that ``STATUS`` is IDLE alone, that
-``SEQ`` has moved on and that the memory holds no transaction. The counters are
-not compared after ``/pend``, as for back-to-back frames. Every byte of an aborted frame is written at most once and
+``REC_MISS_RIGHT`` equal to the line reads of each cache) and acknowledges it.
+Without ``/pend`` it then polls for ``STATUS.IDLE`` and checks that ``STATUS``
+is IDLE alone, that ``SEQ`` has moved on and that the memory holds no
+transaction. Every byte of an aborted frame is written at most once and
 inside its planes, and a read outside the rows of the current or queued frame,
 or with no frame running, fails the test. A test also fails when no ABORT met a
 waiting AR although a round held AR, no outstanding read although a round
@@ -1249,10 +1269,16 @@ START written in the exact cycle a frame ends, an ABORT in the cycle a pending
 start would launch, and an acknowledge in the cycle a record is written are not
 aimed at, because the harness cannot see the cycle a frame ends before
 ``irq_o``. ``unit-regs`` drives these cases with the units replaced by stubs.
-The memory model splits traffic between frames at the rise of ``irq_o``, so
-reads of a frame launched in the cycle after its predecessor ended may be
-counted to the predecessor. The burst and miss counters are therefore compared
-only for frames that are not back to back.
+The number of line fetches of a tile cache beyond the lines that hold a tap
+depends on the cache's geometry and replacement, which the specification leaves
+open. ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` are therefore compared with the
+line reads seen at the port and held to that floor, but not predicted. The same
+holds for the split of node rows and output rows into bursts beyond the 4 KB
+rule.
+In the back-to-back tests of the list the next frame's first request comes
+after the interrupt of the frame before (each of them prints the margin), so
+the harness never has to move the port to a frame ahead of its predecessor's
+interrupt at the top level.
 
 The ring is proved at the two sizes above. The aggregation ring (32 banks,
 reach 15) runs only in simulation.

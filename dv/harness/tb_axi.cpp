@@ -76,6 +76,34 @@ FrameLayout layout_of(const tmk::Config& c) {
   return layout;
 }
 
+bool layouts_overlap(const FrameLayout& a, const FrameLayout& b) {
+  auto windows = [](const FrameLayout& layout) {
+    std::vector<const PlaneWindow*> list = {&layout.disparity, &layout.confidence};
+    for (const PlaneWindow& window : layout.sources) {
+      list.push_back(&window);
+    }
+    for (const PlaneWindow& window : layout.meshes) {
+      list.push_back(&window);
+    }
+    return list;
+  };
+  auto extent = [](const PlaneWindow& window, uint64_t& low, uint64_t& high) {
+    low = window.base;
+    high = low + static_cast<uint64_t>(window.rows - 1) * window.stride + window.row_bytes;
+  };
+  for (const PlaneWindow* first : windows(a)) {
+    for (const PlaneWindow* second : windows(b)) {
+      uint64_t first_low = 0, first_high = 0, second_low = 0, second_high = 0;
+      extent(*first, first_low, first_high);
+      extent(*second, second_low, second_high);
+      if (first_low < second_high && second_low < first_high) {
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
 // ---------------------------------------------------------------------------
 // AXI memory
 // ---------------------------------------------------------------------------
@@ -107,10 +135,18 @@ void AxiMemory::queue_frame(const tmk::Config& config) {
   frame->layout = layout_of(config);
   frame->disparity_count.assign(static_cast<size_t>(frame->layout.disparity.rows) * frame->layout.disparity.row_bytes, 0);
   frame->confidence_count.assign(static_cast<size_t>(frame->layout.confidence.rows) * frame->layout.confidence.row_bytes, 0);
+  for (size_t mesh = 0; mesh < 2; ++mesh) {
+    const PlaneWindow& window = frame->layout.meshes[mesh];
+    frame->mesh_beats_read[mesh].assign(static_cast<size_t>(window.rows) * (window.row_bytes / kBeatBytes), 0);
+  }
+  std::vector<FrameTraffic*> open = open_frames();
+  if (!open.empty() && layouts_overlap(open.back()->layout, frame->layout)) {
+    failures_.fail(clock_cycle_, "harness: a queued frame shares addresses with the frame before it, so its traffic "
+                                 "cannot be told apart");
+  }
   if (!current_) {
     current_ = std::move(frame);
-    disparity_reached_ = 0;
-    confidence_reached_ = 0;
+    active_ = current_.get();
   } else {
     queued_.push_back(std::move(frame));
   }
@@ -130,22 +166,105 @@ void AxiMemory::end_frame() {
     frame.w_valid_at_end = w_valid_before_;
     frame.ar_valid_at_end = ar_valid_before_;
     frame.next_queued_at_end = !queued_.empty();
+    bool on_port = active_ == current_.get();
     finished_.push_back(std::move(current_));
+    current_.reset();
+    if (!queued_.empty()) {
+      current_ = std::move(queued_.front());
+      queued_.pop_front();
+    }
+    if (on_port) {
+      active_ = current_.get();
+    }
   }
-  current_.reset();
-  if (!queued_.empty()) {
-    current_ = std::move(queued_.front());
-    queued_.pop_front();
-  }
-  disparity_reached_ = 0;
-  confidence_reached_ = 0;
 }
 
 void AxiMemory::forget_frames() {
   current_.reset();
   queued_.clear();
-  disparity_reached_ = 0;
-  confidence_reached_ = 0;
+  active_ = nullptr;
+  // Transactions still held are not counted to any frame
+  for (auto& entry : reads_) {
+    entry.second.frame = nullptr;
+  }
+  completed_burst_.frame = nullptr;
+  for (WriteBurst& burst : write_address_) {
+    burst.frame = nullptr;
+  }
+  for (Response& response : responses_) {
+    response.frame = nullptr;
+  }
+}
+
+std::vector<FrameTraffic*> AxiMemory::open_frames() const {
+  std::vector<FrameTraffic*> frames;
+  if (current_) {
+    frames.push_back(current_.get());
+  }
+  for (const auto& frame : queued_) {
+    frames.push_back(frame.get());
+  }
+  return frames;
+}
+
+// A frame launches only once the frame before it has ended, and a frame ends
+// only when no read, no write and no W beat of it is outstanding. So the first
+// request of the next frame must find nothing of the frame before it open,
+// whether or not irq_o has risen yet.
+FrameTraffic* AxiMemory::frame_of(const char* channel, uint32_t address,
+                                  const std::function<bool(const FrameLayout&)>& inside, uint64_t cycle) {
+  if (active_ && inside(active_->layout)) {
+    return active_;
+  }
+  std::vector<FrameTraffic*> frames = open_frames();
+  size_t position = std::find(frames.begin(), frames.end(), active_) - frames.begin();
+  for (size_t later = position + 1; later < frames.size(); ++later) {
+    if (!inside(frames[later]->layout)) {
+      continue;
+    }
+    if (later != position + 1) {
+      failures_.fail(cycle, format("%s: 0x%08x belongs to a frame queued two launches ahead", channel, address));
+      return nullptr;
+    }
+    size_t writes = write_address_.size() + responses_.size();
+    if (!reads_.empty() || writes != 0 || !write_data_.empty()) {
+      failures_.fail(cycle, format("%s: first request of the next frame (0x%08x) while the frame before it has %zu "
+                                   "reads and %zu writes outstanding and %zu W beats waiting for an AW",
+                                   channel, address, reads_.size(), writes, write_data_.size()));
+    }
+    FrameTraffic* next = frames[later];
+    next->requested_before_irq = active_ == current_.get();
+    active_ = next;
+    return next;
+  }
+  return nullptr;
+}
+
+bool AxiMemory::in_next_frame(uint32_t address, bool write) const {
+  std::vector<FrameTraffic*> frames = open_frames();
+  size_t position = std::find(frames.begin(), frames.end(), active_) - frames.begin();
+  uint32_t row = 0;
+  uint32_t column = 0;
+  for (size_t later = position + 1; later < frames.size(); ++later) {
+    const FrameLayout& layout = frames[later]->layout;
+    std::vector<const PlaneWindow*> windows;
+    if (write) {
+      windows = {&layout.disparity, &layout.confidence};
+    } else {
+      for (const PlaneWindow& window : layout.sources) {
+        windows.push_back(&window);
+      }
+      for (const PlaneWindow& window : layout.meshes) {
+        windows.push_back(&window);
+      }
+    }
+    for (const PlaneWindow* window : windows) {
+      if (window->contains(address, kBeatBytes, row, column)) {
+        return true;
+      }
+    }
+  }
+  return false;
 }
 
 void AxiMemory::arm_error(const ErrorRule& rule) {
@@ -296,49 +415,64 @@ void AxiMemory::check_address(const AxiSample& s, bool write, uint64_t cycle) {
   }
 }
 
-int AxiMemory::check_read_window(uint32_t address, uint32_t bytes, uint64_t cycle) {
+void AxiMemory::account_read(uint32_t address, uint32_t bytes, uint64_t cycle, ReadBurst& burst) {
   if (!current_) {
     failures_.fail(cycle, format("AR: read 0x%08x with no frame running", address));
-    return -1;
+    return;
   }
-  uint32_t row = 0;
-  uint32_t column = 0;
-  std::vector<const FrameLayout*> layouts = {&current_->layout};
-  for (const auto& next : queued_) {
-    layouts.push_back(&next->layout);
-  }
-  for (const FrameLayout* layout : layouts) {
-    for (size_t plane = 0; plane < layout->sources.size(); ++plane) {
-      const PlaneWindow& window = layout->sources[plane];
-      if (window.contains(address, bytes, row, column)) {
-        if (bytes != kLineBytes || address % kLineBytes != 0) {
-          failures_.fail(cycle, format("AR: %s read 0x%08x of %u bytes is not one 64-byte line", window.name.c_str(),
-                                       address, bytes));
-        }
-        if (plane == 0 && layout == &current_->layout) {
-          current_->left_luma_rows = std::max(current_->left_luma_rows, row + 1);
-        }
-        // Planes 0 and 1 are the left camera's luma and chroma, plane 2 the right luma
-        return plane < 2 ? 0 : 1;
+  ReadPlace place;
+  auto inside = [&](const FrameLayout& layout) {
+    for (size_t plane = 0; plane < layout.sources.size() + layout.meshes.size(); ++plane) {
+      const PlaneWindow& window =
+          plane < layout.sources.size() ? layout.sources[plane] : layout.meshes[plane - layout.sources.size()];
+      if (window.contains(address, bytes, place.row, place.column)) {
+        place.plane = plane;
+        return true;
       }
     }
-    for (const PlaneWindow& window : layout->meshes) {
-      if (window.contains(address, bytes, row, column)) {
-        return 2;
-      }
+    return false;
+  };
+  FrameTraffic* frame = frame_of("AR", address, inside, cycle);
+  if (!frame) {
+    failures_.fail(cycle, format("AR: read 0x%08x of %u bytes lies outside every source and mesh row", address, bytes));
+    return;
+  }
+  burst.frame = frame;
+  ++frame->read_bursts;
+  if (!frame->any_request) {
+    frame->any_request = true;
+    frame->first_request_cycle = cycle;
+  }
+  if (place.plane < frame->layout.sources.size()) {
+    if (bytes != kLineBytes || address % kLineBytes != 0) {
+      failures_.fail(cycle, format("AR: %s read 0x%08x of %u bytes is not one 64-byte line",
+                                   frame->layout.sources[place.plane].name.c_str(), address, bytes));
+    }
+    if (place.plane == 0) {
+      frame->left_luma_rows = std::max(frame->left_luma_rows, place.row + 1);
+    }
+    // Planes 0 and 1 are the left camera's luma and chroma, plane 2 the right luma
+    int camera = place.plane < 2 ? 0 : 1;
+    frame->lines_read[camera].insert(address);
+    frame->left_lines += camera == 0;
+    frame->right_lines += camera == 1;
+  } else {
+    size_t mesh = place.plane - frame->layout.sources.size();
+    uint32_t beats_per_row = frame->layout.meshes[mesh].row_bytes / kBeatBytes;
+    ++frame->mesh_bursts;
+    for (uint32_t beat = 0; beat < bytes / kBeatBytes; ++beat) {
+      frame->mesh_beats_read[mesh][static_cast<size_t>(place.row) * beats_per_row + place.column / kBeatBytes + beat] = 1;
     }
   }
-  failures_.fail(cycle, format("AR: read 0x%08x of %u bytes lies outside every source and mesh row", address, bytes));
-  return -1;
 }
 
 std::string AxiMemory::read_place(uint32_t address) const {
   if (!current_) {
     return "no frame";
   }
-  std::vector<std::pair<const FrameLayout*, const char*>> layouts = {{&current_->layout, ""}};
-  for (const auto& next : queued_) {
-    layouts.push_back({&next->layout, "next frame's "});
+  std::vector<std::pair<const FrameLayout*, const char*>> layouts;
+  for (FrameTraffic* frame : open_frames()) {
+    layouts.push_back({&frame->layout, frame == current_.get() ? "" : "next frame's "});
   }
   uint32_t row = 0;
   uint32_t column = 0;
@@ -362,11 +496,11 @@ std::string AxiMemory::read_place(uint32_t address) const {
 std::string AxiMemory::reads_before_edge() const {
   std::vector<const ReadBurst*> open;
   for (const auto& entry : reads_) {
-    if (entry.second.issue_cycle < clock_cycle_) {
+    if (entry.second.issue_cycle < clock_cycle_ && entry.second.frame == current_.get()) {
       open.push_back(&entry.second);
     }
   }
-  if (completed_on_edge_) {
+  if (completed_on_edge_ && completed_burst_.frame == current_.get()) {
     open.push_back(&completed_burst_);
   }
   std::string text;
@@ -394,38 +528,48 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
   cover_.error_responses += burst.response != 0;
   ++total_writes_;
 
+  uint32_t bytes = burst.beats * kBeatBytes;
+  uint32_t row = 0;
+  uint32_t column = 0;
+  auto inside = [&](const FrameLayout& layout) {
+    return layout.disparity.contains(s.aw.addr, bytes, row, column) ||
+           layout.confidence.contains(s.aw.addr, bytes, row, column);
+  };
+  FrameTraffic* target = current_ ? frame_of("AW", s.aw.addr, inside, cycle) : nullptr;
   if (!current_) {
     failures_.fail(cycle, format("AW: write 0x%08x with no frame running", s.aw.addr));
+  } else if (!target) {
+    failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw.addr, s.aw.len));
   } else {
-    FrameTraffic& frame = *current_;
+    FrameTraffic& frame = *target;
+    burst.frame = target;
     ++frame.write_bursts;
-    uint32_t bytes = burst.beats * kBeatBytes;
-    uint32_t row = 0;
-    uint32_t column = 0;
+    if (!frame.any_request) {
+      frame.any_request = true;
+      frame.first_request_cycle = cycle;
+    }
     // A burst that ends on a 4 KB boundary before the row end was split there
     bool page_end = (s.aw.addr + bytes) % kPageBytes == 0;
     if (frame.layout.disparity.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.disparity.row_bytes + column;
-      if (position < disparity_reached_) {
+      if (position < frame.disparity_reached) {
         failures_.fail(cycle, format("AW: disparity write 0x%08x (row %u byte %u) is behind the raster position", s.aw.addr,
                                      row, column));
       }
-      disparity_reached_ = position + bytes;
+      frame.disparity_reached = position + bytes;
       bool split = page_end && column + bytes < frame.layout.disparity.row_bytes;
       frame.disparity_page_splits += split;
       cover_.disparity_page_splits += split;
     } else if (frame.layout.confidence.contains(s.aw.addr, bytes, row, column)) {
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.confidence.row_bytes + column;
-      if (position < confidence_reached_) {
+      if (position < frame.confidence_reached) {
         failures_.fail(cycle, format("AW: confidence write 0x%08x (row %u byte %u) is behind the raster position",
                                      s.aw.addr, row, column));
       }
-      confidence_reached_ = position + bytes;
+      frame.confidence_reached = position + bytes;
       bool split = page_end && column + bytes < frame.layout.confidence.row_bytes;
       frame.confidence_page_splits += split;
       cover_.confidence_page_splits += split;
-    } else {
-      failures_.fail(cycle, format("AW: write 0x%08x len %u is not inside one row of an output plane", s.aw.addr, s.aw.len));
     }
   }
   write_address_.push_back(burst);
@@ -449,12 +593,12 @@ void AxiMemory::accept_w(const AxiSample& s, uint64_t cycle) {
   beat.last = s.w_last;
   beat.cycle = cycle;
   write_data_.push_back(beat);
-  if (current_) {
-    ++current_->write_beats;
-    current_->last_write_cycle = cycle;
-    if (!current_->any_write) {
-      current_->any_write = true;
-      current_->first_write_cycle = cycle;
+  if (active_) {
+    ++active_->write_beats;
+    active_->last_write_cycle = cycle;
+    if (!active_->any_write) {
+      active_->any_write = true;
+      active_->first_write_cycle = cycle;
     }
   }
 }
@@ -473,10 +617,10 @@ void AxiMemory::store_beat(const WriteBurst& burst, uint32_t index, const WriteB
   for (uint32_t i = 0; i < kBeatBytes; ++i) {
     memory_.write_byte(address + i, static_cast<uint8_t>(beat.data[i / 4] >> (8 * (i % 4))));
   }
-  if (!current_) {
+  if (!burst.frame) {
     return;
   }
-  FrameTraffic& frame = *current_;
+  FrameTraffic& frame = *burst.frame;
   for (uint32_t watched : watch_list_) {
     if (watched - address < kBeatBytes) {
       frame.watched[watched] = beat.cycle;
@@ -519,8 +663,9 @@ void AxiMemory::retire_writes(uint64_t cycle) {
     }
     if (final_beat) {
       // The burst that completes both planes carries the frame's last B response
-      if (current_ && burst.response == 0 &&
-          current_->bytes_written == current_->disparity_count.size() + current_->confidence_count.size()) {
+      FrameTraffic* frame = burst.frame;
+      if (frame && burst.response == 0 &&
+          frame->bytes_written == frame->disparity_count.size() + frame->confidence_count.size()) {
         for (ErrorRule& rule : errors_) {
           if (rule.last_of_frame && rule.write && !rule.fired) {
             rule.fired = true;
@@ -532,7 +677,7 @@ void AxiMemory::retire_writes(uint64_t cycle) {
           }
         }
       }
-      responses_.push_back({std::max(cycle, beat.cycle) + latency() + timing_.b_latency, burst.response});
+      responses_.push_back({std::max(cycle, beat.cycle) + latency() + timing_.b_latency, burst.response, burst.frame});
       write_address_.pop_front();
       write_beats_done_ = 0;
     }
@@ -592,12 +737,23 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   // What was open before this edge, in case irq_o is first seen in this sample
   clock_cycle_ = cycle;
   completed_on_edge_ = false;
-  writes_open_before_ = write_address_.size() + responses_.size();
-  w_beats_waiting_before_ = write_data_.size();
-  reads_open_before_ = reads_.size();
-  aw_valid_before_ = s.reset_n && s.aw.valid;
-  w_valid_before_ = s.reset_n && s.w_valid;
-  ar_valid_before_ = s.reset_n && s.ar.valid;
+  // Only what belongs to the oldest frame, which a rise of irq_o would end
+  FrameTraffic* oldest = current_.get();
+  writes_open_before_ = 0;
+  for (const WriteBurst& burst : write_address_) {
+    writes_open_before_ += burst.frame == oldest;
+  }
+  for (const Response& response : responses_) {
+    writes_open_before_ += response.frame == oldest;
+  }
+  w_beats_waiting_before_ = active_ == oldest ? write_data_.size() : 0;
+  reads_open_before_ = 0;
+  for (const auto& entry : reads_) {
+    reads_open_before_ += entry.second.frame == oldest;
+  }
+  aw_valid_before_ = s.reset_n && s.aw.valid && !in_next_frame(s.aw.addr, true);
+  w_valid_before_ = s.reset_n && s.w_valid && active_ == oldest;
+  ar_valid_before_ = s.reset_n && s.ar.valid && !in_next_frame(s.ar.addr, false);
 
   // Handshakes of this edge
   bool active = false;
@@ -611,7 +767,8 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
     active = true;
     check_address(s, false, cycle);
     uint32_t bytes = (s.ar.len + 1) * kBeatBytes;
-    int target = check_read_window(s.ar.addr, bytes, cycle);
+    ReadBurst burst;
+    account_read(s.ar.addr, bytes, cycle, burst);
     if (s.ar.id >= 16) {
       failures_.fail(cycle, format("AR: ID %u out of range", s.ar.id));
     }
@@ -619,7 +776,6 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       failures_.fail(cycle, format("AR: ID %u issued while its burst at 0x%08x is outstanding", s.ar.id,
                                    reads_[s.ar.id].address));
     } else {
-      ReadBurst burst;
       burst.id = s.ar.id;
       burst.address = s.ar.addr;
       burst.beats = s.ar.len + 1;
@@ -632,11 +788,6 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       cover_.error_responses += burst.response != 0;
     }
     ++total_reads_;
-    if (current_) {
-      ++current_->read_bursts;
-      current_->left_lines += target == 0;
-      current_->right_lines += target == 1;
-    }
   }
   if (s.reset_n && s.aw.valid && s.aw.ready) {
     active = true;
@@ -658,8 +809,8 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       }
       last_read_id_ = static_cast<int>(burst.id);
       ++burst.sent;
-      if (current_) {
-        current_->last_read_cycle = cycle;
+      if (burst.frame) {
+        burst.frame->last_read_cycle = cycle;
       }
       if (burst.sent == burst.beats) {
         for (const auto& other : reads_) {
@@ -678,6 +829,9 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   }
   if (s.b_ready && drive_.b_valid) {
     active = true;
+    if (responses_.front().frame) {
+      ++responses_.front().frame->b_responses;
+    }
     responses_.pop_front();
     drive_.b_valid = false;
   }
@@ -750,10 +904,10 @@ std::string AxiMemory::dump() const {
                 drive_.w_ready, drive_.r_valid, drive_.r_id, drive_.b_valid);
   out << format("  totals: %llu AR, %llu AW, last handshake at cycle %llu\n", static_cast<unsigned long long>(total_reads_),
                 static_cast<unsigned long long>(total_writes_), static_cast<unsigned long long>(last_activity_));
-  if (current_) {
-    out << format("  current frame: %llu AR, %llu AW, %llu W beats\n", static_cast<unsigned long long>(current_->read_bursts),
-                  static_cast<unsigned long long>(current_->write_bursts),
-                  static_cast<unsigned long long>(current_->write_beats));
+  if (active_) {
+    out << format("  current frame: %llu AR, %llu AW, %llu W beats\n", static_cast<unsigned long long>(active_->read_bursts),
+                  static_cast<unsigned long long>(active_->write_bursts),
+                  static_cast<unsigned long long>(active_->write_beats));
   }
   return out.str();
 }

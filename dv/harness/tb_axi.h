@@ -3,10 +3,12 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "tb_util.h"
@@ -54,8 +56,12 @@ struct FrameLayout {
 };
 
 FrameLayout layout_of(const tmk::Config& config);
+// Whether a window of one layout meets a window of the other
+bool layouts_overlap(const FrameLayout& a, const FrameLayout& b);
 
-// Writes and reads seen by the memory while one frame was current
+// Requests and responses of one frame. Consecutive frames must use disjoint
+// addresses, because every AR and AW is given to its frame by address, and
+// every R beat and B response to the frame of its request.
 struct FrameTraffic {
   FrameLayout layout;
   std::vector<uint8_t> disparity_count;
@@ -63,8 +69,22 @@ struct FrameTraffic {
   uint64_t read_bursts = 0;
   uint64_t left_lines = 0;
   uint64_t right_lines = 0;
+  uint64_t mesh_bursts = 0;
   uint64_t write_bursts = 0;
+  uint64_t b_responses = 0;
   uint64_t write_beats = 0;
+  // Distinct 64-byte lines read, of the left planes and of the right plane
+  std::unordered_set<uint32_t> lines_read[2];
+  // Beats of the node row windows read, per mesh, row after row
+  std::vector<uint8_t> mesh_beats_read[2];
+  // Raster positions reached in the output planes
+  uint64_t disparity_reached = 0;
+  uint64_t confidence_reached = 0;
+  // The frame's first AR or AW, and whether it came before the rise of irq_o
+  // that ended the frame before it
+  bool any_request = false;
+  uint64_t first_request_cycle = 0;
+  bool requested_before_irq = false;
   uint64_t first_write_cycle = 0;
   uint64_t last_write_cycle = 0;
   // Handshake cycle of the frame's latest R beat
@@ -191,12 +211,15 @@ class AxiMemory {
   const MemoryTiming& timing() const { return timing_; }
 
   // Frames in launch order. The first queued layout becomes current at once when
-  // no frame is current.
+  // no frame is current. A layout that shares an address with the frame queued
+  // before it fails the test.
   void queue_frame(const tmk::Config& config);
-  // The current frame ended (its interrupt was seen); the next queued one becomes current
+  // The oldest frame ended (its interrupt was seen) and is moved to finished
   void end_frame();
   bool has_current() const { return current_ != nullptr; }
-  FrameTraffic* current() { return current_.get(); }
+  // The frame whose requests the port carries: the oldest, or the next one once
+  // its first AR or AW has been seen
+  FrameTraffic* current() { return active_; }
   std::vector<std::unique_ptr<FrameTraffic>>& finished() { return finished_; }
   void watch_address(uint32_t address) { watch_list_.push_back(address); }
   void forget_frames();
@@ -257,6 +280,7 @@ class AxiMemory {
 
  private:
   struct ReadBurst {
+    FrameTraffic* frame = nullptr;
     uint32_t id = 0;
     uint32_t address = 0;
     uint32_t beats = 0;
@@ -267,6 +291,7 @@ class AxiMemory {
     uint64_t issue_cycle = 0;
   };
   struct WriteBurst {
+    FrameTraffic* frame = nullptr;
     uint32_t address = 0;
     uint32_t beats = 0;
     uint32_t response = 0;
@@ -280,14 +305,30 @@ class AxiMemory {
   struct Response {
     uint64_t ready_cycle;
     uint32_t response;
+    FrameTraffic* frame;
+  };
+  // Where a read lies: plane 0 to 2 are the sources, 3 and 4 the meshes
+  struct ReadPlace {
+    size_t plane = 0;
+    uint32_t row = 0;
+    uint32_t column = 0;
   };
 
   bool chance(double probability);
   uint32_t latency();
   uint32_t match_error(bool write, uint32_t address, uint32_t bytes);
   void check_address(const AxiSample& s, bool write, uint64_t cycle);
-  // Returns the camera of a source line (0 left, 1 right), 2 for a mesh read, -1 outside
-  int check_read_window(uint32_t address, uint32_t bytes, uint64_t cycle);
+  // Records a read in its frame's traffic and checks its window
+  void account_read(uint32_t address, uint32_t bytes, uint64_t cycle, ReadBurst& burst);
+  // The frame of an AR or AW whose address satisfies inside: the frame on the
+  // port, or the next one queued, which then takes over the port
+  FrameTraffic* frame_of(const char* channel, uint32_t address, const std::function<bool(const FrameLayout&)>& inside,
+                         uint64_t cycle);
+  // Frames in launch order: the oldest, then the queued ones
+  std::vector<FrameTraffic*> open_frames() const;
+  // Whether an address lies in a read window or an output row of a frame queued
+  // after the one on the port
+  bool in_next_frame(uint32_t address, bool write) const;
   // Plane and row of a read address, in the current or a queued frame
   std::string read_place(uint32_t address) const;
   // The read bursts open before the edge of the last clock
@@ -329,6 +370,7 @@ class AxiMemory {
 
   std::unique_ptr<FrameTraffic> current_;
   std::deque<std::unique_ptr<FrameTraffic>> queued_;
+  FrameTraffic* active_ = nullptr;
   std::vector<std::unique_ptr<FrameTraffic>> finished_;
   std::vector<uint32_t> watch_list_;
   std::vector<ErrorRule> errors_;
@@ -342,10 +384,6 @@ class AxiMemory {
   std::deque<WriteBeat> write_data_;      // W beats not yet matched to an AW
   uint32_t write_beats_done_ = 0;         // beats of the head AW already stored
   std::deque<Response> responses_;
-
-  // Plane positions reached so far, for the raster order check
-  uint64_t disparity_reached_ = 0;
-  uint64_t confidence_reached_ = 0;
 
   AxiCover cover_;
   int last_read_id_ = -1;

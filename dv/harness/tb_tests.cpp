@@ -3,10 +3,12 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 #include "tb_env.h"
@@ -307,6 +309,106 @@ bool parse_rounds(const std::string& text, std::vector<AbortRound>& rounds, std:
   return true;
 }
 
+// 4 KB boundaries strictly inside [start, start + bytes)
+uint64_t page_boundaries(uint64_t start, uint64_t bytes) { return (start + bytes - 1) / 4096 - start / 4096; }
+
+// Fewest bursts of at most max_bytes that cover [start, start + bytes)
+// without crossing a 4 KB boundary
+uint64_t fewest_bursts(uint64_t start, uint64_t bytes, uint64_t max_bytes) {
+  uint64_t bursts = 0;
+  for (uint64_t at = start; at < start + bytes;) {
+    uint64_t piece_end = std::min(start + bytes, (at / 4096 + 1) * 4096);
+    bursts += (piece_end - at + max_bytes - 1) / max_bytes;
+    at = piece_end;
+  }
+  return bursts;
+}
+
+// What the configuration and the meshes in memory demand of a good frame's
+// traffic. Cache tags are cleared at launch, so every source line that holds
+// a tap of nonzero weight must be fetched within the frame.
+struct TrafficFloor {
+  std::unordered_set<uint32_t> lines[2];
+  uint64_t mesh_bursts = 0;
+  uint64_t write_bursts = 0;
+  uint64_t disparity_splits = 0;
+  uint64_t confidence_splits = 0;
+};
+
+int32_t read_word(const tmk::Memory& memory, uint32_t address) {
+  uint32_t value = 0;
+  for (uint32_t b = 0; b < 4; ++b) {
+    value |= static_cast<uint32_t>(memory.read_byte(address + b)) << (8 * b);
+  }
+  return static_cast<int32_t>(value);
+}
+
+// Lines of the bilinear taps of weight above zero at (px, py) in 1/64 sample
+void add_taps(std::unordered_set<uint32_t>& lines, int64_t px, int64_t py, int64_t columns, int64_t rows, uint32_t base,
+              uint32_t stride, uint32_t bytes_per_sample) {
+  int64_t ix = px >> 6;
+  int64_t iy = py >> 6;
+  bool second_column = (px & 63) != 0;
+  bool second_row = (py & 63) != 0;
+  for (int dy = 0; dy <= (second_row ? 1 : 0); ++dy) {
+    for (int dx = 0; dx <= (second_column ? 1 : 0); ++dx) {
+      int64_t column = std::min(std::max(ix + dx, int64_t{0}), columns - 1);
+      int64_t row = std::min(std::max(iy + dy, int64_t{0}), rows - 1);
+      uint32_t byte = static_cast<uint32_t>(column) * bytes_per_sample;
+      lines.insert(base + static_cast<uint32_t>(row) * stride + (byte & ~63u));
+    }
+  }
+}
+
+TrafficFloor traffic_floor(const tmk::Config& c, const tmk::Memory& memory) {
+  TrafficFloor floor;
+  const int64_t width = c.width;
+  const int64_t height = c.height;
+  const uint32_t mesh_bases[2] = {c.mesh_l_base, c.mesh_r_base};
+  const uint32_t mesh_strides[2] = {c.mesh_l_stride, c.mesh_r_stride};
+  const uint64_t mesh_row_bytes = (c.width / 2 + 8 + 15) / 16 * 16;
+  for (int camera = 0; camera < 2; ++camera) {
+    const int64_t nodes_x = width / 16 + 1;
+    std::vector<int64_t> nodes;
+    for (uint32_t m = 0; m <= c.height / 16; ++m) {
+      for (uint32_t k = 0; k < 2 * static_cast<uint32_t>(nodes_x); ++k) {
+        nodes.push_back(read_word(memory, mesh_bases[camera] + m * mesh_strides[camera] + 4u * k));
+      }
+    }
+    auto node = [&](int64_t n, int64_t m, int k) { return nodes[static_cast<size_t>((m * nodes_x + n) * 2 + k)]; };
+    for (int64_t y = 0; y < height; ++y) {
+      for (int64_t x = 0; x < width; ++x) {
+        int64_t n = x >> 4, fx = x & 15, m = y >> 4, fy = y & 15;
+        int64_t p[2];
+        for (int k = 0; k < 2; ++k) {
+          int64_t sum = (16 - fx) * (16 - fy) * node(n, m, k) + fx * (16 - fy) * node(n + 1, m, k) +
+                        (16 - fx) * fy * node(n, m + 1, k) + fx * fy * node(n + 1, m + 1, k);
+          p[k] = (sum + 128) >> 8;
+        }
+        if (camera == 0) {
+          add_taps(floor.lines[0], p[0], p[1], width, height, c.src_ly_base, c.src_ly_stride, 1);
+          add_taps(floor.lines[0], p[0] >> 1, p[1] >> 1, width / 2, height / 2, c.src_luv_base, c.src_luv_stride, 2);
+        } else {
+          add_taps(floor.lines[1], p[0], p[1], width, height, c.src_ry_base, c.src_ry_stride, 1);
+        }
+      }
+    }
+    for (uint32_t m = 0; m <= c.height / 16; ++m) {
+      floor.mesh_bursts += fewest_bursts(mesh_bases[camera] + static_cast<uint64_t>(m) * mesh_strides[camera],
+                                         mesh_row_bytes, 16 * 16);
+    }
+  }
+  for (uint32_t y = 0; y < c.height; ++y) {
+    uint64_t disparity_row = c.out_disp_base + static_cast<uint64_t>(y) * c.out_disp_stride;
+    uint64_t confidence_row = c.out_conf_base + static_cast<uint64_t>(y) * c.out_conf_stride;
+    floor.disparity_splits += page_boundaries(disparity_row, 2 * c.width);
+    floor.confidence_splits += page_boundaries(confidence_row, c.width);
+  }
+  // An AXI4 burst carries at most 256 beats, that is one whole 4 KB piece
+  floor.write_bursts = 2 * static_cast<uint64_t>(c.height) + floor.disparity_splits + floor.confidence_splits;
+  return floor;
+}
+
 class Test {
  public:
   Test(int argc, char** argv, const Options& options)
@@ -325,7 +427,9 @@ class Test {
 
   // Frame completion and checks
   bool wait_end(const tmk::Config& config, Record& record, FrameTraffic*& traffic, bool acknowledge);
-  void check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts);
+  void check_good(Plan& plan, const Record& record, const FrameTraffic* traffic);
+  void check_counters(const tmk::Config& config, const Record& record, const FrameTraffic& traffic, bool good,
+                      const std::string& what);
   void check_coverage(const FrameTraffic& traffic);
   std::vector<std::pair<int, int>> left_edge_probes(const tmk::Config& config) const;
   FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
@@ -1067,7 +1171,86 @@ void Test::check_weights(const Plan& plan, const tmk::FrameResult& model) {
                                  missing.c_str()));
 }
 
-void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic, bool exact_counts) {
+// The counters of the record against the traffic that the memory gave the
+// frame by address. A good frame is also held to the floor that its
+// configuration sets. The number of line fetches beyond that floor depends on
+// the cache, which the specification leaves open.
+void Test::check_counters(const tmk::Config& config, const Record& record, const FrameTraffic& traffic, bool good,
+                          const std::string& what) {
+  expect(record.read_bursts == traffic.read_bursts,
+         format("%s: REC_RD_BURSTS %u, memory saw %llu AR", what.c_str(), record.read_bursts,
+                static_cast<unsigned long long>(traffic.read_bursts)));
+  expect(record.write_bursts == traffic.write_bursts,
+         format("%s: REC_WR_BURSTS %u, memory saw %llu AW", what.c_str(), record.write_bursts,
+                static_cast<unsigned long long>(traffic.write_bursts)));
+  expect(record.miss_left == traffic.left_lines && record.miss_right == traffic.right_lines,
+         format("%s: REC_MISS_LEFT %u and REC_MISS_RIGHT %u, memory saw %llu left and %llu right line reads", what.c_str(),
+                record.miss_left, record.miss_right, static_cast<unsigned long long>(traffic.left_lines),
+                static_cast<unsigned long long>(traffic.right_lines)));
+  expect(traffic.b_responses == traffic.write_bursts,
+         format("%s: %llu B responses returned within the frame for %llu AW", what.c_str(),
+                static_cast<unsigned long long>(traffic.b_responses),
+                static_cast<unsigned long long>(traffic.write_bursts)));
+  if (!good) {
+    std::printf("counters of %s: %u AR (%llu left lines, %llu right lines, %llu mesh), %u AW, %llu B\n", what.c_str(),
+                record.read_bursts, static_cast<unsigned long long>(traffic.left_lines),
+                static_cast<unsigned long long>(traffic.right_lines), static_cast<unsigned long long>(traffic.mesh_bursts),
+                record.write_bursts, static_cast<unsigned long long>(traffic.b_responses));
+    return;
+  }
+
+  TrafficFloor floor = traffic_floor(config, env_.memory);
+  const char* cameras[2] = {"left", "right"};
+  for (int camera = 0; camera < 2; ++camera) {
+    size_t missing = 0;
+    uint32_t first = 0;
+    for (uint32_t line : floor.lines[camera]) {
+      if (!traffic.lines_read[camera].count(line)) {
+        first = missing++ ? std::min(first, line) : line;
+      }
+    }
+    expect(missing == 0, format("%s: %zu %s source lines that hold a tap were never fetched in the frame, the lowest "
+                                "at 0x%08x",
+                                what.c_str(), missing, cameras[camera], first));
+  }
+  size_t mesh_beats_missing = 0;
+  for (int mesh = 0; mesh < 2; ++mesh) {
+    mesh_beats_missing += static_cast<size_t>(
+        std::count(traffic.mesh_beats_read[mesh].begin(), traffic.mesh_beats_read[mesh].end(), 0));
+  }
+  expect(mesh_beats_missing == 0,
+         format("%s: %zu beats of the node row windows were never read in the frame", what.c_str(), mesh_beats_missing));
+  expect(traffic.disparity_page_splits == floor.disparity_splits &&
+             traffic.confidence_page_splits == floor.confidence_splits,
+         format("%s: write bursts ending on a 4 KB boundary inside a row: %llu disparity and %llu confidence, the "
+                "layout has %llu and %llu such boundaries",
+                what.c_str(), static_cast<unsigned long long>(traffic.disparity_page_splits),
+                static_cast<unsigned long long>(traffic.confidence_page_splits),
+                static_cast<unsigned long long>(floor.disparity_splits),
+                static_cast<unsigned long long>(floor.confidence_splits)));
+  uint64_t read_floor = floor.lines[0].size() + floor.lines[1].size() + floor.mesh_bursts;
+  expect(record.read_bursts >= read_floor && record.miss_left >= floor.lines[0].size() &&
+             record.miss_right >= floor.lines[1].size() && record.write_bursts >= floor.write_bursts,
+         format("%s: REC_RD_BURSTS %u, REC_MISS_LEFT %u, REC_MISS_RIGHT %u and REC_WR_BURSTS %u, the configuration "
+                "needs at least %llu, %zu, %zu and %llu",
+                what.c_str(), record.read_bursts, record.miss_left, record.miss_right, record.write_bursts,
+                static_cast<unsigned long long>(read_floor), floor.lines[0].size(), floor.lines[1].size(),
+                static_cast<unsigned long long>(floor.write_bursts)));
+  std::printf("counters of %s: REC_RD_BURSTS %u (floor %llu), REC_MISS_LEFT %u (%zu distinct, floor %zu), "
+              "REC_MISS_RIGHT %u (%zu distinct, floor %zu), mesh bursts %llu (floor %llu), REC_WR_BURSTS %u (floor "
+              "%llu, %llu and %llu split at 4 KB), B %llu, first request before the interrupt of the frame before %d\n",
+              what.c_str(), record.read_bursts, static_cast<unsigned long long>(read_floor), record.miss_left,
+              traffic.lines_read[0].size(), floor.lines[0].size(), record.miss_right, traffic.lines_read[1].size(),
+              floor.lines[1].size(), static_cast<unsigned long long>(traffic.mesh_bursts),
+              static_cast<unsigned long long>(floor.mesh_bursts), record.write_bursts,
+              static_cast<unsigned long long>(floor.write_bursts),
+              static_cast<unsigned long long>(traffic.disparity_page_splits),
+              static_cast<unsigned long long>(traffic.confidence_page_splits),
+              static_cast<unsigned long long>(traffic.b_responses),
+              traffic.requested_before_irq);
+}
+
+void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic) {
   uint64_t failures_before = env_.failures.count();
   expect(record.cause == 0, format("frame %u ended with cause 0x%x (%s)", record.seq, record.cause, describe(plan).c_str()));
   expect(record.config_errors == 0, format("frame %u has REC_CFG_ERR 0x%x", record.seq, record.config_errors));
@@ -1080,18 +1263,7 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
               describe(plan).c_str(), static_cast<unsigned long long>(traffic->last_read_cycle - plan.start_cycle),
               static_cast<unsigned long long>(traffic->first_write_cycle - plan.start_cycle),
               static_cast<unsigned long long>(traffic->last_write_cycle - plan.start_cycle));
-  if (exact_counts) {
-    expect(record.read_bursts == traffic->read_bursts,
-           format("REC_RD_BURSTS %u, memory saw %llu AR", record.read_bursts,
-                  static_cast<unsigned long long>(traffic->read_bursts)));
-    expect(record.write_bursts == traffic->write_bursts,
-           format("REC_WR_BURSTS %u, memory saw %llu AW", record.write_bursts,
-                  static_cast<unsigned long long>(traffic->write_bursts)));
-    expect(record.miss_left == traffic->left_lines && record.miss_right == traffic->right_lines,
-           format("REC_MISS_LEFT %u and REC_MISS_RIGHT %u, memory saw %llu left and %llu right line reads",
-                  record.miss_left, record.miss_right, static_cast<unsigned long long>(traffic->left_lines),
-                  static_cast<unsigned long long>(traffic->right_lines)));
-  }
+  check_counters(plan.config, record, *traffic, true, describe(plan));
 
   tmk::FrameResult model;
   try {
@@ -1430,6 +1602,9 @@ void Test::scenario_frame() {
     env_.axi.watch_address(c.out_disp_base + 63 * c.out_disp_stride + 2 * (c.width - 1));
   }
   start(plans[0]);
+  int early_requests = 0;
+  int64_t closest = INT64_MAX;
+  uint64_t previous_irq = 0;
   for (int i = 0; i < o_.frames; ++i) {
     bool next = i + 1 < o_.frames;
     if (o_.back_to_back && next) {
@@ -1451,12 +1626,23 @@ void Test::scenario_frame() {
     if (!wait_end(plans[i].config, record, traffic, true)) {
       return;
     }
-    check_good(plans[i], record, traffic, !o_.back_to_back);
+    check_good(plans[i], record, traffic);
+    if (o_.back_to_back && i > 0 && traffic && traffic->any_request) {
+      early_requests += traffic->requested_before_irq;
+      int64_t gap = static_cast<int64_t>(traffic->first_request_cycle) - static_cast<int64_t>(previous_irq);
+      closest = std::min(closest, gap);
+    }
+    previous_irq = env_.last_irq_rise();
     if (!o_.back_to_back && next) {
       plans.push_back(make_plan(i + 1));
       program(plans[i + 1].config);
       start(plans[i + 1]);
     }
+  }
+  if (o_.back_to_back) {
+    std::printf("back to back: %d of %d frames issued their first request before the interrupt of the frame before, "
+                "the earliest %lld cycles after it\n",
+                early_requests, o_.frames - 1, static_cast<long long>(closest));
   }
   if (o_.accuracy) {
     check_accuracy();
@@ -1493,6 +1679,9 @@ void Test::scenario_errors() {
          format("failed frame has cause 0x%x, expected 0x%x", record.cause, expected_cause));
   std::printf("error frame %u: cause 0x%x, %u AR and %u AW before the end\n", record.seq, record.cause,
               record.read_bursts, record.write_bursts);
+  if (traffic) {
+    check_counters(first.config, record, *traffic, false, format("error frame %u", record.seq));
+  }
   if (!o_.pending) {
     // With nothing pending the block is idle once the failed frame has ended
     uint32_t status = env_.read(tmk::reg::kStatus);
@@ -1505,7 +1694,7 @@ void Test::scenario_errors() {
   if (!wait_end(second.config, good, traffic, !o_.pending)) {
     return;
   }
-  check_good(second, good, traffic, !o_.pending);
+  check_good(second, good, traffic);
   if (o_.pending) {
     // The failed frame's record must have survived the frame after it
     Record kept = env_.read_record(static_cast<int>(first_seq % 2));
@@ -1665,7 +1854,7 @@ void Test::scenario_reset() {
     if (!wait_end(second.config, record, traffic, true)) {
       return;
     }
-    check_good(second, record, traffic, true);
+    check_good(second, record, traffic);
   }
 }
 
@@ -1835,7 +2024,7 @@ void Test::scenario_config_checks() {
     if (expected == 0) {
       Plan legal = base;
       legal.config = config;
-      check_good(legal, record, traffic, true);
+      check_good(legal, record, traffic);
       continue;
     }
     expect(record.cause == tmk::cause::kConfig,
@@ -1853,7 +2042,7 @@ void Test::scenario_config_checks() {
   Record record;
   FrameTraffic* traffic = nullptr;
   if (wait_end(base.config, record, traffic, true)) {
-    check_good(base, record, traffic, true);
+    check_good(base, record, traffic);
   }
 }
 
@@ -1886,6 +2075,7 @@ void Test::scenario_abort() {
       for (uint8_t count : traffic->disparity_count) {
         expect(count <= 1, format("%s: a disparity byte written twice", what));
       }
+      check_counters(plan.config, record, *traffic, false, what);
     }
     return true;
   };
@@ -1942,7 +2132,7 @@ void Test::scenario_abort() {
     return;
   }
   if (wait_end(next.config, record, traffic, true)) {
-    check_good(next, record, traffic, false);
+    check_good(next, record, traffic);
   }
 }
 
@@ -1982,11 +2172,11 @@ void Test::scenario_overrun() {
   if (!wait_end(first.config, record, traffic, true)) {
     return;
   }
-  check_good(first, record, traffic, false);
+  check_good(first, record, traffic);
   if (!wait_end(second.config, record, traffic, true)) {
     return;
   }
-  check_good(second, record, traffic, false);
+  check_good(second, record, traffic);
   env_.run(3000);
   expect(env_.read(tmk::reg::kSeq) == 2, "the dropped START launched a frame");
   status = env_.read(tmk::reg::kStatus);
@@ -2005,7 +2195,7 @@ void Test::scenario_records() {
     if (!wait_end(plans[i].config, records[i], traffic[i], false)) {
       return;
     }
-    check_good(plans[i], records[i], traffic[i], true);
+    check_good(plans[i], records[i], traffic[i]);
     expect(records[i].cycles > 0 && records[i].cycles <= env_.last_irq_rise() - plans[i].start_cycle + 4,
            format("REC_CYCLES %u outside (0, %llu]", records[i].cycles,
                   static_cast<unsigned long long>(env_.last_irq_rise() - plans[i].start_cycle + 4)));
@@ -2037,7 +2227,7 @@ void Test::scenario_records() {
   if (!wait_end(plans[2].config, record, frame, true)) {
     return;
   }
-  check_good(plans[2], record, frame, true);
+  check_good(plans[2], record, frame);
   Record kept = env_.read_record(1);
   expect(kept.seq == 1 && kept.cycles == records[1].cycles, "record 1 changed by frame 2");
   env_.write(tmk::reg::kRecAck, 2);
@@ -2084,7 +2274,7 @@ void Test::scenario_held_abort() {
       return;
     }
     std::printf("round %zu clean: %s\n", i, describe(plan).c_str());
-    check_good(plan, record, traffic, !next_started);
+    check_good(plan, record, traffic);
     next_started = false;
     ++clean;
   }
@@ -2276,18 +2466,9 @@ bool Test::abort_round(const AbortRound& round, int& index, Plan& next) {
   }
   std::printf("round %s: the aborted frame wrote %zu of %zu disparity bytes\n", round.text.c_str(), written,
               traffic->disparity_count.size());
-  // The counters count what happened up to the end. With a START pending the
-  // next frame's first reads may fall before the interrupt that splits traffic.
+  // The counters count what happened up to the end
+  check_counters(c, record, *traffic, false, round.text);
   if (!round.start_pending) {
-    expect(record.read_bursts == traffic->read_bursts && record.write_bursts == traffic->write_bursts,
-           format("%s: REC_RD_BURSTS %u and REC_WR_BURSTS %u, memory saw %llu AR and %llu AW", round.text.c_str(),
-                  record.read_bursts, record.write_bursts, static_cast<unsigned long long>(traffic->read_bursts),
-                  static_cast<unsigned long long>(traffic->write_bursts)));
-    expect(record.miss_left == traffic->left_lines && record.miss_right == traffic->right_lines,
-           format("%s: REC_MISS_LEFT %u and REC_MISS_RIGHT %u, memory saw %llu left and %llu right line reads",
-                  round.text.c_str(), record.miss_left, record.miss_right,
-                  static_cast<unsigned long long>(traffic->left_lines),
-                  static_cast<unsigned long long>(traffic->right_lines)));
     if (!env_.wait_status(kStatusIdle, true, frame_limit(c), round.text + ": STATUS.IDLE after the abort")) {
       return false;
     }
