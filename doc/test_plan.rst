@@ -56,6 +56,8 @@ One test can be run by hand, for example::
      - ``plain`` (smallest strides), ``padded`` (strides 64 to 256 bytes longer) or ``page`` (padded, every base 64 to 192 bytes below a 4 KB boundary)
    * - ``--frames``, ``--back-to-back``, ``--vary``, ``--randomize``
      - Number of frames, the next START written while a frame runs, a new size, range and scene for each frame, or everything drawn from the seed
+   * - ``--close-delay``
+     - Cycles from each rise of ``irq_o`` to the point where the memory model closes the ended frame's count (0 by default), so that the next frame's first requests come before the close. The check that nothing of the ended frame is open is then made at the close rather than at the rise, which is why only one test sets it
    * - ``--error``
      - ``rd`` or ``wr``, ``slverr``, ``decerr`` or ``exokay``, on the first burst touching row ``H/2`` of the left luma or disparity plane, or ``:row=R`` or ``:burst=N`` (the N-th burst of that direction), or for writes ``:last`` (the burst whose last beat completes both output planes) and ``:conf`` (row ``R`` of the confidence plane instead of the disparity plane)
    * - ``--pending``
@@ -98,9 +100,10 @@ windows or output rows hold its address, and every R beat and B response to the
 frame of its request. The first request of a queued frame moves the port to
 that frame. At that moment nothing of the frame before may be outstanding,
 because a frame launches only after its predecessor has ended. The rise of
-``irq_o`` then closes the older frame's count. A frame that issues its first
-reads before the interrupt of the frame before it is therefore counted exactly,
-and back-to-back tests print how many of their frames did.
+``irq_o`` then closes the older frame's count, or ``--close-delay`` cycles after
+the rise. A frame that issues its first reads before the frame before it is
+closed is therefore counted exactly, and back-to-back tests print how many of
+their frames did and how soon after the interrupt the first request came.
 
 .. list-table::
    :header-rows: 1
@@ -786,7 +789,7 @@ uniqueness and margin tests stay off in it.
      - Three back-to-back frames with new sizes and ranges, a vertical mesh on the right camera, random weights, uniqueness and gain
    * - ``counters_b2b_page_vary``
      - all but regs
-     - Four back-to-back frames with new sizes, ranges, census patterns and post-processing, rows starting just below 4 KB boundaries and ideal memory, so that nothing at the port delays the next frame's first reads. Every record's counters are compared with the traffic of its own frame
+     - Four back-to-back frames with new sizes, ranges, census patterns and post-processing, rows starting just below 4 KB boundaries and ideal memory. Each frame's count is closed 200 cycles after its interrupt, after the next frame's first requests, and every record's counters are compared with the traffic of its own frame
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
@@ -1276,9 +1279,10 @@ line reads seen at the port and held to that floor, but not predicted. The same
 holds for the split of node rows and output rows into bursts beyond the 4 KB
 rule.
 In the back-to-back tests of the list the next frame's first request comes
-after the interrupt of the frame before (each of them prints the margin), so
-the harness never has to move the port to a frame ahead of its predecessor's
-interrupt at the top level.
+after the interrupt of the frame before (each of them prints the margin). Only
+``counters_b2b_page_vary``, which closes each frame's count 200 cycles after
+the interrupt, makes the memory model move the port to the next frame before
+the close.
 
 The ring is proved at the two sizes above. The aggregation ring (32 banks,
 reach 15) runs only in simulation.

@@ -233,7 +233,7 @@ FrameTraffic* AxiMemory::frame_of(const char* channel, uint32_t address,
                                    channel, address, reads_.size(), writes, write_data_.size()));
     }
     FrameTraffic* next = frames[later];
-    next->requested_before_irq = active_ == current_.get();
+    next->requested_before_close = active_ == current_.get();
     active_ = next;
     return next;
   }
@@ -751,9 +751,10 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   for (const auto& entry : reads_) {
     reads_open_before_ += entry.second.frame == oldest;
   }
-  aw_valid_before_ = s.reset_n && s.aw.valid && !in_next_frame(s.aw.addr, true);
-  w_valid_before_ = s.reset_n && s.w_valid && active_ == oldest;
-  ar_valid_before_ = s.reset_n && s.ar.valid && !in_next_frame(s.ar.addr, false);
+  bool oldest_on_port = s.reset_n && active_ == oldest;
+  aw_valid_before_ = oldest_on_port && s.aw.valid && !in_next_frame(s.aw.addr, true);
+  w_valid_before_ = oldest_on_port && s.w_valid;
+  ar_valid_before_ = oldest_on_port && s.ar.valid && !in_next_frame(s.ar.addr, false);
 
   // Handshakes of this edge
   bool active = false;

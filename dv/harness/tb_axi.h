@@ -80,11 +80,11 @@ struct FrameTraffic {
   // Raster positions reached in the output planes
   uint64_t disparity_reached = 0;
   uint64_t confidence_reached = 0;
-  // The frame's first AR or AW, and whether it came before the rise of irq_o
-  // that ended the frame before it
+  // The frame's first AR or AW, and whether it came before the frame before it
+  // was closed
   bool any_request = false;
   uint64_t first_request_cycle = 0;
-  bool requested_before_irq = false;
+  bool requested_before_close = false;
   uint64_t first_write_cycle = 0;
   uint64_t last_write_cycle = 0;
   // Handshake cycle of the frame's latest R beat

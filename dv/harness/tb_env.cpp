@@ -112,9 +112,16 @@ void Env::tick() {
   axi.clock(s, cycle_);
   if (reset_n_ && irq_now && !previous_irq_) {
     irq_rise_cycle_ = cycle_;
-    if (split_on_irq) {
+    if (split_on_irq && close_delay == 0) {
       axi.end_frame();
+    } else if (split_on_irq) {
+      close_pending_ = true;
+      close_at_ = cycle_ + close_delay;
     }
+  }
+  if (close_pending_ && cycle_ >= close_at_) {
+    close_pending_ = false;
+    axi.end_frame();
   }
   previous_irq_ = reset_n_ && irq_now;
 
@@ -280,7 +287,7 @@ bool Env::wait_interrupt(uint64_t limit, uint32_t& int_status) {
   }
   int_status = read(tmk::reg::kIntStatus);
   write(tmk::reg::kIntStatus, int_status);
-  return true;
+  return !close_pending_ || wait([this] { return !close_pending_; }, close_delay + 1, "the close of the ended frame");
 }
 
 Record Env::read_record(int index) {

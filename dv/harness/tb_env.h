@@ -67,8 +67,11 @@ class Env {
   Failures failures;
   TbMemory memory;
   AxiMemory axi;
-  // A rising irq_o closes the memory model's current frame
+  // A rising irq_o closes the memory model's current frame, close_delay cycles
+  // later when that is nonzero, so that the next frame's first requests come
+  // before the close
   bool split_on_irq = true;
+  uint32_t close_delay = 0;
 
   uint64_t cycle() const { return cycle_; }
   bool irq() const;
@@ -116,6 +119,8 @@ class Env {
   bool port_in_reset_ = false;
   bool previous_irq_ = false;
   uint64_t irq_rise_cycle_ = 0;
+  bool close_pending_ = false;
+  uint64_t close_at_ = 0;
   bool apb_ready_ = false;
   bool apb_error_ = false;
   uint32_t apb_data_ = 0;

@@ -31,6 +31,7 @@ void usage() {
       "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
       "  row and left by one column)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
+      "  --close-delay CYCLES (from each rise of irq_o to the close of the ended frame's traffic count)\n"
       "  --b-latency CYCLES (added to every B response) --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
       "  LOW + HIGH)\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
@@ -109,6 +110,8 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.frames = std::atoi(value().c_str());
     } else if (a == "--back-to-back") {
       o.back_to_back = true;
+    } else if (a == "--close-delay") {
+      o.close_delay = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     } else if (a == "--vary") {
       o.vary = true;
     } else if (a == "--randomize") {

@@ -1238,7 +1238,7 @@ void Test::check_counters(const tmk::Config& config, const Record& record, const
                 static_cast<unsigned long long>(floor.write_bursts)));
   std::printf("counters of %s: REC_RD_BURSTS %u (floor %llu), REC_MISS_LEFT %u (%zu distinct, floor %zu), "
               "REC_MISS_RIGHT %u (%zu distinct, floor %zu), mesh bursts %llu (floor %llu), REC_WR_BURSTS %u (floor "
-              "%llu, %llu and %llu split at 4 KB), B %llu, first request before the interrupt of the frame before %d\n",
+              "%llu, %llu and %llu split at 4 KB), B %llu, first request before the frame before was closed %d\n",
               what.c_str(), record.read_bursts, static_cast<unsigned long long>(read_floor), record.miss_left,
               traffic.lines_read[0].size(), floor.lines[0].size(), record.miss_right, traffic.lines_read[1].size(),
               floor.lines[1].size(), static_cast<unsigned long long>(traffic.mesh_bursts),
@@ -1247,7 +1247,7 @@ void Test::check_counters(const tmk::Config& config, const Record& record, const
               static_cast<unsigned long long>(traffic.disparity_page_splits),
               static_cast<unsigned long long>(traffic.confidence_page_splits),
               static_cast<unsigned long long>(traffic.b_responses),
-              traffic.requested_before_irq);
+              traffic.requested_before_close);
 }
 
 void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traffic) {
@@ -1593,6 +1593,7 @@ void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
 
 void Test::scenario_frame() {
   reset_and_probe(true);
+  env_.close_delay = o_.close_delay;
   std::vector<Plan> plans;
   plans.push_back(make_plan(0));
   program(plans[0].config);
@@ -1628,7 +1629,7 @@ void Test::scenario_frame() {
     }
     check_good(plans[i], record, traffic);
     if (o_.back_to_back && i > 0 && traffic && traffic->any_request) {
-      early_requests += traffic->requested_before_irq;
+      early_requests += traffic->requested_before_close;
       int64_t gap = static_cast<int64_t>(traffic->first_request_cycle) - static_cast<int64_t>(previous_irq);
       closest = std::min(closest, gap);
     }
@@ -1640,9 +1641,9 @@ void Test::scenario_frame() {
     }
   }
   if (o_.back_to_back) {
-    std::printf("back to back: %d of %d frames issued their first request before the interrupt of the frame before, "
-                "the earliest %lld cycles after it\n",
-                early_requests, o_.frames - 1, static_cast<long long>(closest));
+    std::printf("back to back: %d of %d frames issued their first request before the frame before was closed "
+                "(%u cycles after its interrupt), the earliest %lld cycles after the interrupt\n",
+                early_requests, o_.frames - 1, o_.close_delay, static_cast<long long>(closest));
   }
   if (o_.accuracy) {
     check_accuracy();

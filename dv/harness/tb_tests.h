@@ -28,6 +28,8 @@ struct Options {
   std::string reset_at;
   int frames = 1;
   bool back_to_back = false;
+  // Cycles from each rise of irq_o to the close of the ended frame's count
+  uint32_t close_delay = 0;
   bool vary = false;
   bool randomize = false;
   // Kept by --randomize when given on the command line
