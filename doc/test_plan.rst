@@ -198,7 +198,7 @@ Checks in every test
      - every frame
    * - ``REC_RD_BURSTS`` and ``REC_WR_BURSTS`` equal the frame's AR and AW handshakes, ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` its line reads of the left planes and of the right plane, and every AW of the frame has its B response within the frame
      - every frame, good, failed or aborted, back to back or not
-   * - The first AR or AW of a frame finds nothing of the frame before it outstanding (no read, no write without its B, no W beat waiting), whether or not ``irq_o`` has risen yet
+   * - Nothing of a frame is outstanding (no read, no write without its B, no W beat waiting) when the next frame makes its first AR or AW, also when that request comes before the frame is closed
      - harness, every frame that follows another
    * - Every source line that holds a bilinear tap of nonzero weight (from the meshes in memory and the rectification formula) is fetched in the frame, every beat of every node row window is read, the write bursts ending on a 4 KB boundary inside a row equal the boundaries that the layout puts inside rows, and the counters are at least what these need
      - every good frame
@@ -1278,6 +1278,7 @@ open. ``REC_MISS_LEFT`` and ``REC_MISS_RIGHT`` are therefore compared with the
 line reads seen at the port and held to that floor, but not predicted. The same
 holds for the split of node rows and output rows into bursts beyond the 4 KB
 rule.
+
 In the back-to-back tests of the list the next frame's first request comes
 after the interrupt of the frame before (each of them prints the margin). Only
 ``counters_b2b_page_vary``, which closes each frame's count 200 cycles after
