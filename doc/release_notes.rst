@@ -81,5 +81,6 @@ timing, and the netlist reset check leaves the aggregation lanes unknown. A
 frame start relies on an empty read path, which is checked but not proved. The
 line-buffer ring is proved at small sizes only, two mutant equivalences are
 proved at a reduced size, and nine coverage points are excluded with reasons.
-Some harness checks are weaker than they look, and the counters are not
-compared for back-to-back frames.
+Some harness checks are weaker than they look, and the line fetches of the
+tile caches are compared with the port and held to a floor but not predicted,
+because the specification leaves the cache geometry open.

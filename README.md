@@ -342,11 +342,16 @@ tree had not finished when this was written.
   `dv/coverage/exclusions.txt`, and the two throughput
   strips are left out to keep the stage near ten minutes (see the
   [test plan](doc/test_plan.rst), section "Line and branch coverage").
-- The burst and miss counters of a frame record are compared only for frames
-  that are not back to back, because the harness splits the traffic between
-  frames at the rise of `irq_o`. Requests that meet in one cycle of the
-  sequencer are checked only in `unit-regs`, with the units replaced by stubs
-  (see the [test plan](doc/test_plan.rst), section "Not covered").
+- The line fetches that `REC_MISS_LEFT` and `REC_MISS_RIGHT` count are
+  compared with the port and held to a floor taken from the configuration and
+  the meshes, but not predicted, because they depend on the geometry of the
+  tile caches, which the specification leaves open. In every test the next
+  frame's first request came 5 cycles after the interrupt of the frame before,
+  so only `counters_b2b_page_vary`, which closes each frame's count 200 cycles
+  after the interrupt, hands the port to the next frame before the close.
+  Requests that meet in one cycle of the sequencer are checked only in
+  `unit-regs`, with the units replaced by stubs (see the
+  [test plan](doc/test_plan.rst), section "Not covered").
 - The census ring reads one column every two cycles at every level count, and
   at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
   slower than one pixel per period. Only 128 levels has a throughput target.
