@@ -998,7 +998,12 @@ confirm.
 
 The skids cannot be seen from the ports, so a request held in one is inferred
 from a waiting AR. The assertions at the end of ``tmk_top`` check at every
-frame start and between frames that no skid or client holds a request.
+frame start and between frames that no skid or client holds a request, and
+from the second cycle between frames on that no new AW starts. With the drop
+condition left out of a plane packer's burst offer, a deliberate test bug in a
+scratch copy, that AW check fired on six AWs issued after the aborted frame of
+``phantom_abort_sweep`` had ended, which neither the request-stop check nor
+the abort assertion of ``tmk_post_write`` saw.
 
 The ``skid_abort_*`` tests abort 86 frames and compare 17, with reads held on
 AR or withheld on R at many points of a frame. Two faults planted in a scratch
