@@ -197,10 +197,10 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261 | +36.9 | 0 | pass | measured earlier, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_tcache_tag` (left cache) | | | | | | | not run | |
+| `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,024 | 7,509 | 40.6% | +854.0 | +9.5 | 0 | pass | 94281d2, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
-| `tmk_tcache` sample FIFOs (left cache) | | | | | | | not run | |
+| `tmk_tcache` input and sample FIFOs (left cache, `tmk_tcache_fifo_layout`) | 19,914 | 2,897 | 40.5% | +894.7 | +45.1 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_vweight` | | | | | | | not run | |
@@ -211,7 +211,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
 | `tmk_post_median` (with its 10 macros), first attempt | 6,837 | 4,589 | 40.5% | +1,041.6 | −7.2 | 0 | fail (hold) | 94281d2 |
 | `tmk_post_median` (with its 10 macros), second attempt | 6,914 | 4,594 | 40.6% | +1,042.5 | +6.7 | 0 | pass | 85e7a84, unit RTL unchanged since |
-| `tmk_post_plane` (disparity plane) | | | | | | | not run | |
+| `tmk_post_plane` (disparity plane) | 23,455 | 3,339 | 41.0% | +653.6 | +39.2 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_post_write` | 1,465 | 150 | 53.3% | +1,197.5 | +44.4 | 0 | pass | ea7328a |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
