@@ -204,7 +204,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_lbuf` (with its 104 macros) | | | | | | | not run | |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_vweight` | | | | | | | not run | |
-| `tmk_cwgt_hweight` | | | | | | | not run | |
+| `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_hagg_lane` with one group (total-weight lane of `tmk_hagg`) | | | | | | | not run | |
