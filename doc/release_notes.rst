@@ -51,9 +51,8 @@ figure and the RTL of each layout run (section "Results").
    "One 1280 by 800 frame at 128 levels, radial meshes, random memory", "0 differing
    pixels, 30 frames per second at 400 MHz", "0 of 1,024,000, 8.07 cycles a pixel, 48.4
    frames per second", "``make full-frame``"
-   "Lines and branches reached per unit", "90%", "100% of lines, 100% of branches but
-   98.5% in ``tmk_cwgt``", "``make coverage``"
-   "Cover bins of the test plan", "every bin", "30 of 30", "``make coverage``"
+   "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
+   "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at
    two small sizes, five mutants equivalent, all unbounded", "``make formal``"
    "Mutant table", "every run row killed or proved, at most 2 waived", "54 rows, 39

@@ -165,8 +165,8 @@ RTL of this tree unless the row says otherwise.
 | Same scenes, strict rate (invalid or more than one level off) | 25.92% (1.82%, 1.69%, 75.79%, 24.50%); double model 26.02% (1.76%, 1.67%, 76.31%, 24.46%) | none | `make test` (`accuracy_320x240_d64`) |
 | The same three rates of the fixed-point model | 6.57%, 19.35%, 25.92%; double model 6.89%, 19.13%, 26.02% | as above | `make model-accuracy` |
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind, none shared with the accuracy set): lowest invalid share among the settings whose pooled bad rate meets 6% | ratio 1, floor 0: 5.76% bad, 16.58% invalid, 22.34% strict (double model 5.93%, 16.19%, 22.12%); every one of the 60 settings of the grid meets 6% | 6% | `make model-tuning` |
-| Line and branch coverage per unit | 100% of lines in every unit, and 100% of branches in every unit but `tmk_cwgt` (65 of 66, 98.5%); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
-| Functional cover bins of the test plan | 30 of 30 reached | every bin | `make coverage` |
+| Line and branch coverage per unit | 100% of lines and of branches in every unit (1,537 lines and 844 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
+| Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and five mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 54 rows: 39 killed, 5 proved equivalent, 0 waived, 10 removed | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,441,772 cells in all and 536,777 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,912 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 1,675 s with two runs at a time beside other builds, peak 5.3 GB | none | `make synth` |
@@ -276,16 +276,10 @@ layouts with the lanes of `tmk_vagg` and `tmk_hagg` counted sixteen times and
 um2), is therefore not formed. The sum of the synthesized units is in the
 `make synth` row.
 
-`.ci/run` passed on a clean clone of e7647ff with an empty HOME in 1,704 s,
-with no other build beside it (lint 275 s, elab 379 s, formal 797 s, test
-1,373 s, coverage 1,689 s and mutants 1,704 s, side by side). On a clean clone
-of b186fb4, beside two layout runs, it took 2,781 s: lint, elab, formal and
-mutants passed, and test failed only in the reference model's wall-clock
-speed check (25.06 s against its 20 s under that load, 2.13 s when run alone
-afterwards). Coverage failed because its report no longer read the per-plane
-4 KB split counts of the harness's cover line. The report was fixed and passes
-on the data of that run (every figure above), but a whole `.ci/run` of this
-tree had not finished when this was written.
+`.ci/run` passed on a clean clone of a70d55c with an empty HOME in 1,656 s,
+beside one layout run (`tmk_cwgt_vweight`, 8 threads). The stages ran side by
+side and passed at lint 146 s, elab 162 s, formal 558 s, test 1,466 s, mutants
+1,600 s and coverage 1,656 s. Later commits change only README.md and doc/.
 
 ## Known issues
 
