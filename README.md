@@ -149,7 +149,11 @@ block is in [doc/integration.rst](doc/integration.rst).
 ## Results
 
 Every figure below was measured by the make target named in its row, on the
-RTL of this tree unless the row says otherwise.
+RTL of this tree unless the row says otherwise. The rows of `make synth`,
+`make netlist-x`, `make netlist-test` and `make full-frame` were measured on
+ea7328a. The RTL has changed since only in the default of one parameter of
+`tmk_tcache_tag`, which every instance sets, and in one assertion of `tmk_top`,
+which synthesis does not read, and these targets were not run again.
 
 | Figure | Result | Limit | Target |
 |---|---|---|---|
