@@ -394,8 +394,10 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
 The area after synthesis is the Liberty area of cells and macros that ``make
 synth`` reports for the whole design before buffering. It holds no clock
 tree, fill or routing, and no halo around the macros. The area of a laid-out
-instance, the sum of the unit layouts, is not formed, because four units have
-no finished layout.
+instance, the sum of the unit layouts, is not formed, because ``tmk_lbuf`` has
+no layout yet. The layouts without it sum to 242,396 um2, and with the
+synthesized area of ``tmk_lbuf`` in its place to 477,127 um2 for one
+instance (README, section "Layout").
 
 Driving the block
 =================
@@ -578,10 +580,10 @@ FIFOs under a layout wrapper in ``syn/pnr/``. ``tmk_regs``, ``tmk_rd``,
 ``tmk_mesh``, ``tmk_remap``, ``tmk_vagg_lane``, ``tmk_hagg_lane``, the four
 parts of ``tmk_sel``, ``tmk_cwgt_census``, ``tmk_post_lr``,
 ``tmk_post_median``, ``tmk_post_write``, ``tmk_tcache_data`` and
-``tmk_tcache_miss`` pass. ``tmk_tcache_tag``, the FIFOs of ``tmk_tcache``,
-``tmk_post_plane``, the two weight parts of ``tmk_cwgt``, the total-weight
-lane of ``tmk_hagg`` and ``tmk_lbuf`` have no layout yet. The README gives the
-figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
+``tmk_tcache_miss`` pass, and so do ``tmk_tcache_tag``, the FIFOs of
+``tmk_tcache``, ``tmk_post_plane``, the two weight parts of ``tmk_cwgt`` and
+the total-weight lane of ``tmk_hagg``. ``tmk_lbuf`` has no layout yet. The
+README gives the figures of each run. The logic of ``tmk_top``, ``tmk_vagg``, ``tmk_hagg`` and
 ``tmk_sel`` outside their lanes and parts, the routing between units and the
 clock tree across units have no layout. The sixteen lanes of ``tmk_vagg`` are
 one module that takes its lane index as an input. An SoC flow can take the
@@ -615,9 +617,12 @@ delays taken from the clock port), which the SDC fixed by taking port delays
 from the clock at a flop of the unit. ``tmk_mesh`` closes hold at the fast
 corner by 2.2 ps.
 
-``tmk_regs`` and ``tmk_sel_finish`` were laid out again on this tree. The
-``tmk_vagg_lane`` run is from the RTL before the lane index became a port, and
-has not been rerun. Under the load of this machine parts of 7,000 to 13,000
+``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``, both weight
+parts of ``tmk_cwgt`` and the total-weight lane of ``tmk_hagg`` passed on their
+first attempts on this tree, in 9 to 56 minutes each on a machine with little
+else running.
+The ``tmk_vagg_lane`` run is from the RTL before the lane index became a port,
+and has not been rerun. Under the load of this machine parts of 7,000 to 13,000
 cells took 50 minutes to 2 hours 37 minutes. The detailed routing of
 ``tmk_vagg_lane`` and of an earlier ``tmk_regs`` run was stopped by the
 kernel's memory killer while other jobs ran, and was rerun from the saved

@@ -10,8 +10,8 @@ disparity plane of 128 levels and an 8-bit confidence plane. Software drives it
 through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
-release candidate, because the accuracy target and the layout of
-``tmk_tcache``, ``tmk_lbuf``, ``tmk_cwgt`` and ``tmk_post`` are not met yet.
+release candidate, because the accuracy target, the layout of ``tmk_lbuf`` and
+the layout of ``tmk_vagg_lane`` on its current RTL are not met yet.
 
 Tested configurations
 =====================
@@ -61,9 +61,8 @@ figure and the RTL of each layout run (section "Results").
    negative slack, no combinational path through two units", "1,441,772 cells, 455,912
    um2, +967.8 ps, 0 paths", "``make synth``"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
-   setup or hold slack", "met by 16 units, lanes and parts. The other parts of
-   ``tmk_tcache``, ``tmk_cwgt`` and ``tmk_post``, and ``tmk_lbuf``, have no
-   layout", "``make pnr PNR_UNIT=<unit>``"
+   setup or hold slack", "met by 23 units, lanes and parts. ``tmk_lbuf``
+   has no layout", "``make pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
    output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``"
    "Synthesized netlist in one top-level test", "pass", "``path_16x16_d16`` and
