@@ -374,10 +374,6 @@ side and passed at lint 146 s, elab 162 s, formal 558 s, test 1,466 s, mutants
   `held_error_reads`, `held_error_writes` and `skid_abort_after_start` raise a
   request near the event, and each reaches its limit exactly (see the
   [test plan](doc/test_plan.rst), section "Not covered").
-- The reference model's own test checks a 1280x96 frame at 128 levels against
-  20 s of process CPU time (`make model-test`), so other jobs on the machine do
-  not fail it on time alone. It measured 1.00 s alone and 1.00 to 1.10 s beside
-  busy loops, where the earlier wall-clock figure rose from 1.1 s to 4.2 s.
 - No mutant row has been drawn from `tmk_pkg` yet, so of its shared functions
   only the colour distance is reached (by m043), and the weight lookup and the
   burst-length function by no row. `tools/mutants_draw.py` now offers their
