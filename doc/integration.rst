@@ -395,8 +395,8 @@ The area after synthesis is the Liberty area of cells and macros that ``make
 synth`` reports for the whole design before buffering. It holds no clock
 tree, fill or routing, and no halo around the macros. The area of a laid-out
 instance, the sum of the unit layouts, is not formed, because ``tmk_lbuf`` has
-no layout yet. The layouts without it sum to 242,396 um2, and with the
-synthesized area of ``tmk_lbuf`` in its place to 477,127 um2 for one
+no layout yet. The layouts without it sum to 245,850 um2, and with the
+synthesized area of ``tmk_lbuf`` in its place to 480,581 um2 for one
 instance (README, section "Layout").
 
 Driving the block
@@ -621,8 +621,8 @@ corner by 2.2 ps.
 parts of ``tmk_cwgt`` and the total-weight lane of ``tmk_hagg`` passed on their
 first attempts on this tree, in 9 to 56 minutes each on a machine with little
 else running.
-The ``tmk_vagg_lane`` run is from the RTL before the lane index became a port,
-and has not been rerun. Under the load of this machine parts of 7,000 to 13,000
+``tmk_vagg_lane`` was laid out again on the RTL that takes the lane index as
+a port and passed (+200.6 ps setup, +37.5 ps hold). Under the load of this machine parts of 7,000 to 13,000
 cells took 50 minutes to 2 hours 37 minutes. The detailed routing of
 ``tmk_vagg_lane`` and of an earlier ``tmk_regs`` run was stopped by the
 kernel's memory killer while other jobs ran, and was rerun from the saved

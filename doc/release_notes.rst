@@ -10,8 +10,8 @@ disparity plane of 128 levels and an 8-bit confidence plane. Software drives it
 through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
-release candidate, because the accuracy target, the layout of ``tmk_lbuf`` and
-the layout of ``tmk_vagg_lane`` on its current RTL are not met yet.
+release candidate, because the accuracy target and the layout of ``tmk_lbuf``
+are not met yet.
 
 Tested configurations
 =====================

@@ -12,8 +12,8 @@ This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues in one page. The tree is a
 release candidate, because two sign-off checks are not met yet: the accuracy
-target, and the layout of `tmk_lbuf`, which has not run, with the rerun of
-`tmk_vagg_lane` on its current RTL (see the known issues).
+target, and the layout of `tmk_lbuf`, which has not run (see the known
+issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -209,7 +209,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
-| `tmk_vagg_lane` | 37,659 | 5,535 | 41.8% | +309.7 | +34.7 | 0 | pass | measured earlier, on the RTL before the lane index became a port, placed under the earlier SDC (port delays from the clock port), clock tree and routing under this one |
+| `tmk_vagg_lane` | 39,431 | 5,751 | 41.4% | +200.6 | +37.5 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_hagg_lane` with one group (total-weight lane of `tmk_hagg`) | 10,031 | 1,416 | 40.8% | +1,064.8 | +45.6 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
@@ -272,22 +272,22 @@ No parameter brings it under 40,000 cells, because its logic is sized by the
 window sizes in `tmk_pkg`, which no top-level parameter sets, and at 1.8 GB
 plus 0.27 GB per thousand routed components its detailed routing would need
 about 16 GB, so it can run only alone on this machine. The runs on this tree
-took 9 to 56 minutes each (the total-weight lane 531 s, `tmk_tcache_tag` 3,352
-s with 13.5 GB at detailed routing), and `tmk_cwgt_vweight` took 3,199 s beside
-a `.ci/run`. These times leave out the flow's synthesis of `tmk_post_plane`,
-the two weight parts and the total-weight lane, which ran ahead in the same
-clone and took under a minute each. Earlier runs beside other
+took 9 to 56 minutes each (the total-weight lane 531 s, `tmk_vagg_lane` 2,132
+s, `tmk_tcache_tag` 3,352 s with 13.5 GB at detailed routing), and
+`tmk_cwgt_vweight` took 3,199 s beside a `.ci/run`. These times leave out the
+flow's synthesis of `tmk_post_plane`, the two weight parts, the total-weight
+lane and `tmk_vagg_lane`, which ran ahead in the same clone and took about a
+minute each. Earlier runs beside other
 builds took up to 2 hours 37 minutes (`tmk_tcache_data`).
 
 The whole-block area is the sum of the unit layouts, with the lanes of
 `tmk_vagg` and `tmk_hagg` counted sixteen times and `tmk_tcache` twice, plus
 the glue of `tmk_vagg`, `tmk_hagg` and `tmk_top` from `make synth` (17,303,
 18,982 and 14,256 cells, 2,702.5, 2,841.7 and 2,313.1 um2). It is not formed
-while `tmk_lbuf` has no layout. Without `tmk_lbuf` the sum is 242,396 um2,
+while `tmk_lbuf` has no layout. Without `tmk_lbuf` the sum is 245,850 um2,
 counting the confidence instance of `tmk_post_plane` at the area of the
-disparity instance and `tmk_vagg_lane` at its row above, which is on earlier
-RTL. With the synthesized area of `tmk_lbuf` in place of its layout it would
-be 477,127 um2, against 455,912 um2 for the whole design after
+disparity instance. With the synthesized area of `tmk_lbuf` in place of its layout it would
+be 480,581 um2, against 455,912 um2 for the whole design after
 `make synth` before buffering.
 
 `.ci/run` passed on a clean clone of a70d55c with an empty HOME in 1,656 s,
@@ -308,8 +308,7 @@ side and passed at lint 146 s, elab 162 s, formal 558 s, test 1,466 s, mutants
   kind").
 - `tmk_lbuf` has no layout yet, so the whole-block area is not formed.
   `tmk_lbuf` needs about 16 GB at detailed routing and can run only alone on
-  this machine. `tmk_vagg_lane` passes on the RTL before its lane index became
-  a port and has not been laid out again. Every other unit and part passes
+  this machine. Every other unit and part passes
   (`make pnr PNR_UNIT=<unit>`). The history of the runs and what the per-part
   timing leaves out are in the
   [integration guide](doc/integration.rst), section "Layout runs".
