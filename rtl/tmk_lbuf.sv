@@ -5,7 +5,8 @@
 // steps at each row end. The aggregation ring takes the census words back and
 // gives one 31-row column per pixel with a mask of the rows inside the frame,
 // followed by the 15 phantom steps of the frame end. Both rings are banked by
-// row on single-port RAMs and run under column-level flow control.
+// row on single-port RAMs and run under column-level flow control. Each
+// column leaves through a register after its bank selection.
 module tmk_lbuf
   import tmk_pkg::*;
 #(
@@ -59,12 +60,15 @@ module tmk_lbuf
   assign period = (groups < 4'd2) ? 4'd2 : groups;
 
   // Census ring
-  tmk_rect_px_t [     CensusBanks-1:0]                      census_rdata;
-  coord_t                                                   census_row;
-  coord_t                                                   census_col;
-  logic                                                     census_pad;
-  logic                                                     census_last;
-  logic         [CensusWindowSize-1:0][CensusBankWidth-1:0] census_bank;
+  tmk_rect_px_t    [     CensusBanks-1:0]                      census_rdata;
+  coord_t                                                      census_row;
+  coord_t                                                      census_col;
+  logic                                                        census_pad;
+  logic                                                        census_last;
+  logic                                                        census_step_valid;
+  logic                                                        census_step_ready;
+  logic            [CensusWindowSize-1:0][CensusBankWidth-1:0] census_bank;
+  tmk_census_col_t                                             census_step;
 
   tmk_lbuf_ring #(
       .Cfg     (Cfg),
@@ -89,8 +93,8 @@ module tmk_lbuf
       .step_col_o   (census_col),
       .step_pad_o   (census_pad),
       .step_last_o  (census_last),
-      .step_valid_o (census_col_valid_o),
-      .step_ready_i (census_col_ready_i)
+      .step_valid_o (census_step_valid),
+      .step_ready_i (census_step_ready)
   );
 
   // Census rows clamped into the frame
@@ -109,11 +113,44 @@ module tmk_lbuf
       end
     end
 
-    assign census_col_o.px[j] = census_rdata[census_bank[j]];
+    assign census_step.px[j] = census_rdata[census_bank[j]];
   end
 
-  assign census_col_o.first = (census_col == '0);
-  assign census_col_o.pad   = census_pad;
+  assign census_step.first = (census_col == '0);
+  assign census_step.pad   = census_pad;
+
+  // Census column register, loaded only when empty like the aggregation
+  // column register below. The pad steps at each row end take two cycles
+  // each instead of one.
+  logic            census_load;
+  logic            census_col_valid_q;
+  tmk_census_col_t census_col_q;
+
+  assign census_step_ready = !census_col_valid_q;
+  assign census_load       = census_step_valid && !census_col_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      census_col_valid_q <= 1'b0;
+    end else if (frame_abort_i || frame_start_i) begin
+      census_col_valid_q <= 1'b0;
+    end else if (census_load) begin
+      census_col_valid_q <= 1'b1;
+    end else if (census_col_ready_i) begin
+      census_col_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      census_col_q <= '0;
+    end else if (census_load) begin
+      census_col_q <= census_step;
+    end
+  end
+
+  assign census_col_o       = census_col_q;
+  assign census_col_valid_o = census_col_valid_q;
 
   // Aggregation ring
   tmk_agg_word_t [AggBanks-1:0] agg_rdata;
@@ -121,6 +158,8 @@ module tmk_lbuf
   coord_t                       agg_col;
   logic                         agg_phantom;
   logic                         agg_last;
+  logic                         agg_step_valid;
+  logic                         agg_step_ready;
 
   tmk_lbuf_ring #(
       .Cfg     (Cfg),
@@ -145,8 +184,8 @@ module tmk_lbuf
       .step_col_o   (agg_col),
       .step_pad_o   (agg_phantom),
       .step_last_o  (agg_last),
-      .step_valid_o (agg_col_valid_o),
-      .step_ready_i (agg_col_ready_i)
+      .step_valid_o (agg_step_valid),
+      .step_ready_i (agg_step_ready)
   );
 
   // Aggregation rows y-15 to y+15: the banks are rotated so that bank
@@ -166,19 +205,58 @@ module tmk_lbuf
   end
 
   // Frame mask
+  tmk_agg_col_t agg_step;
+
   for (genvar j = 0; j < WindowSize; j++) begin : gen_agg_row
     row_t offset_row;
 
     assign offset_row = row_t'(agg_row) + row_t'(j);
-    assign agg_col_o.word[j] = agg_rotated[AggBankWidth][j];
-    assign agg_col_o.row_valid[j] = !agg_phantom && (offset_row >= row_t'(AggReach)) &&
+    assign agg_step.word[j] = agg_rotated[AggBankWidth][j];
+    assign agg_step.row_valid[j] = !agg_phantom && (offset_row >= row_t'(AggReach)) &&
         (offset_row < row_t'(cfg_i.height) + row_t'(AggReach));
   end
 
-  assign agg_col_o.xc         = agg_col;
-  assign agg_col_o.y          = agg_row;
-  assign agg_col_o.phantom    = agg_phantom;
-  assign agg_col_o.frame_last = agg_last;
+  assign agg_step.xc         = agg_col;
+  assign agg_step.y          = agg_row;
+  assign agg_step.phantom    = agg_phantom;
+  assign agg_step.frame_last = agg_last;
+
+  // Output register of the aggregation column. The rotation select fans out
+  // to every bank of the ring, which spans most of the unit once it is laid
+  // out, so the rotated column is registered here rather than at a port.
+  // A column only enters an empty register, so neither the load enable nor
+  // the ring's ready depends on the consumer's ready. Reads of the ring are at
+  // least two cycles apart anyway, and only the phantom steps of the frame end
+  // go from one cycle to two each.
+  logic         agg_load;
+  logic         agg_col_valid_q;
+  tmk_agg_col_t agg_col_q;
+
+  assign agg_step_ready = !agg_col_valid_q;
+  assign agg_load       = agg_step_valid && !agg_col_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agg_col_valid_q <= 1'b0;
+    end else if (frame_abort_i || frame_start_i) begin
+      agg_col_valid_q <= 1'b0;
+    end else if (agg_load) begin
+      agg_col_valid_q <= 1'b1;
+    end else if (agg_col_ready_i) begin
+      agg_col_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agg_col_q <= '0;
+    end else if (agg_load) begin
+      agg_col_q <= agg_step;
+    end
+  end
+
+  assign agg_col_o       = agg_col_q;
+  assign agg_col_valid_o = agg_col_valid_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -206,10 +284,10 @@ module tmk_lbuf
   )))
   else $error("tmk_lbuf: aggregation column changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   census_col_valid_o |-> !census_last || census_pad)
+                   census_step_valid |-> !census_last || census_pad)
   else $error("tmk_lbuf: census frame end without a pad step");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   agg_col_valid_o && agg_phantom |-> agg_row == cfg_i.height - 1'b1)
+                   agg_col_valid_o && agg_col_o.phantom |-> agg_col_o.y == cfg_i.height - 1'b1)
   else $error("tmk_lbuf: phantom step off the last row");
 `endif
 
