@@ -440,7 +440,8 @@ Layout area
 The layout area of one instance is the sum of the unit and part layouts of
 the README (section "Layout"), each counted as often as the RTL instantiates
 it, plus the logic of ``tmk_top``, ``tmk_vagg`` and ``tmk_hagg`` outside their
-units and lanes, which has no layout and is taken from ``make synth``. Each
+units and lanes, which has no layout and is taken from ``make synth`` (14,256,
+17,303 and 18,982 cells). Each
 pass has sixteen lanes of one module, and ``tmk_hagg`` has one total-weight
 lane besides. The right tile cache is counted at the figures of the left one,
 whose sample FIFO is twice as deep, and the confidence instance of
@@ -574,7 +575,11 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 4
      - 987,965.2 plus four times ``tmk_lbuf``
 
-The outlines of the 104 macros of ``tmk_lbuf`` alone take 231,769.0 um2. Like
+The sum is not formed while ``tmk_lbuf`` has no passing layout. With the
+synthesized area of ``tmk_lbuf`` (234,730.8 um2) in place of its layout it
+would be 481,722 um2 for one instance, against 455,912 um2 for the whole design
+after ``make synth`` before buffering. The outlines of the 104 macros of
+``tmk_lbuf`` alone take 231,769.0 um2. Like
 the layout rows, every term counts logic cells and macros without fill, tap
 and decap cells, so the sum is not a die area (most units were laid out at a
 core utilization of 40%). It also leaves out the routing and the clock tree
@@ -745,37 +750,100 @@ configuration again and restarts its record index at 0.
 Synthesis and layout
 ====================
 
-``make synth`` maps the whole design at the shipping configuration with the
-RAM macros, buffers each unit, links the units under ``tmk_top`` and times the
-result at the slow corner against ``syn/pnr/constraint.sdc`` with no
-placement. It gives 1,441,762 cells (536,767 distinct, because the sixteen
-lanes of each pass are one module), 455,912 um2 before buffering and +967.8 ps
-of worst setup and recovery slack, with no combinational path from an input to
-an output through more than one unit. ``make synth UNIT=<module>``
-does the same for one unit.
+``make synth`` maps ``tmk_top`` at the shipping configuration with the RAM
+macros of the wrapper in 16 separate Yosys runs, one for the glue of
+``tmk_top``, one per distinct unit module (the two caches differ in their
+parameters) and one per distinct lane module. The sixteen lanes of each pass
+are one module, mapped once and instantiated sixteen times. Each part netlist
+is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
+are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
+against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
+combinational paths from an input to an output of each unit and fails on a
+chain of them through more than one unit. It gives 1,441,762 cells (536,767
+distinct), 455,912 um2 before buffering and +967.8 ps of worst setup and
+recovery slack, with no combinational path from an input to an output through
+more than one unit. ``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC
-``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then fails the run
-unless every net is routed, the router reports no DRC violation and no setup or
-hold slack is negative at either corner. The whole instance is far above what
-one layout run holds, so the block is laid out unit by unit, ``tmk_vagg`` and
-``tmk_hagg`` by lane, and ``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and
-``tmk_tcache`` by their parts. The parts of ``tmk_cwgt`` are
-``tmk_cwgt_census``, ``tmk_cwgt_vweight`` and ``tmk_cwgt_hweight``, and those
-of ``tmk_post`` are ``tmk_post_lr``, ``tmk_post_median``, ``tmk_post_plane``
-and the write manager ``tmk_post_write``. The tile cache goes as
-``tmk_tcache_tag``, ``tmk_tcache_miss`` and ``tmk_tcache_data``, with its two
-FIFOs under a layout wrapper in ``syn/pnr/``. Every unit, lane and part passes
-except ``tmk_lbuf``, which has no passing layout after two attempts. The README gives the figures of
-each run, and the layout area table above sums them. The logic outside the units, lanes and parts runs under layout wrappers in
-``syn/pnr/``, which instantiate the glue modules of ``tmk_top``, ``tmk_vagg``,
-``tmk_hagg`` and ``tmk_sel`` as their units do. The logic written in
-``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` themselves, the routing between
-units and the clock tree across units have no layout. The
-sixteen lanes of each pass are one module, and a lane of ``tmk_vagg`` takes its
-lane index as an input. An SoC flow can take the clock period and the port
-budgets from the SDC and the macro list from the RAM macro tables above.
+``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then reads the flow's
+reports and fails the run unless every net is routed, the router reports no
+DRC violation and no setup or hold slack is negative at either corner. The
+whole block, about 1.44 million cells after synthesis, is far above what one
+layout run on our build machine holds (about 60,000 cells take 18 GB), so it
+is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
+``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_tcache`` by their parts, each
+with the parameters that its unit gives it. The per-unit layouts cover
+placement, clock tree, routing and both corners inside each unit. Together
+with ``make synth`` they leave out the routing between units and the clock
+tree across units. Every unit, lane and part passes except ``tmk_lbuf`` (see
+`Layout runs`_). The README gives the figures of each run (section "Layout"),
+and `Layout area`_ above sums them. An SoC flow can take the clock
+period and the port budgets from the SDC and the macro list from the RAM macro
+tables above.
+
+The parts of ``tmk_cwgt`` are ``tmk_cwgt_census``, ``tmk_cwgt_vweight`` and
+``tmk_cwgt_hweight``. ``tmk_post`` is laid out as ``tmk_post_lr`` (which holds
+``tmk_post_delay``), ``tmk_post_median``, the disparity instance of
+``tmk_post_plane`` and the write manager ``tmk_post_write``, and outside these
+instances it holds only wires. The confidence instance of ``tmk_post_plane``
+differs only in its pixel width (``PixelBytes`` 1 against 2). The parts of the
+left tile cache, the one with the deeper sample FIFO, are laid out with the
+depths that it gives them (``make pnr PNR_UNIT=tmk_tcache_tag``, and likewise
+``tmk_tcache_miss`` and ``tmk_tcache_data``). Their stage types default to the
+ones in ``tmk_pkg`` that ``tmk_tcache`` uses. The input and sample FIFOs of
+``tmk_tcache`` have no module of their own, so they run under the layout
+wrapper ``tmk_tcache_fifo_layout`` in ``syn/pnr/``. The total-weight lane of
+``tmk_hagg`` runs as ``make pnr PNR_UNIT=tmk_hagg_weight_lane``, a name that
+the configuration maps to ``tmk_hagg_lane`` with one group. A lane of
+``tmk_vagg`` takes its lane index as an input.
+
+The configuration gives every run a core utilization of 40% except two.
+``tmk_lbuf`` is 98% macro area, so it takes 60%, and its legalizer may move a
+cell up to 200 um (see `Layout runs`_). ``tmk_top_glue_layout`` takes 20% (see
+`Glue wrappers`_). ``tmk_post_write`` is so small that the flow's floorplan
+rounds its core up to 53% utilization.
+
+Glue wrappers
+-------------
+
+Logic outside the units, lanes and parts runs under layout wrappers in
+``syn/pnr/`` that only instantiate modules of the RTL, with the parameters and
+types that their units give them. The logic written in ``tmk_vagg``,
+``tmk_hagg`` and ``tmk_sel`` themselves has no layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Holds
+     - Leaves out
+   * - ``tmk_sel_glue_layout``
+     - The merge loop stage ``tmk_sel_best`` and the 16-entry left result FIFO
+       of ``tmk_sel``
+     - The input register of ``tmk_sel`` (484 flops), the candidate masks, the
+       left credit count and the gating of the output valids
+   * - ``tmk_top_glue_layout``
+     - The three read request skids and the column packet skid of ``tmk_top``
+     - Nothing but wires, the frame flush and two line-count strobes
+   * - ``tmk_vagg_glue_layout``
+     - The output FIFO of ``tmk_vagg`` with its credit count
+     - The packet register, the stage registers, the column weight sum and the
+       rotation back to disparity order (7,168 cells and 1,678 flops)
+   * - ``tmk_hagg_glue_layout``
+     - The output FIFO of ``tmk_hagg`` with its credit count
+     - The input register, the window slot counters, the weight ordering and
+       the stage registers (4,201 cells and 546 flops)
+
+The cell and flop counts of what the two pass wrappers leave out come from a
+Yosys run that kept the FIFOs as modules, which no make target repeats. The
+3,730 pins of ``tmk_top_glue_layout`` would not fit the die edge at the shared
+utilization, so it takes 20%.
+
+The wrappers repeat a few constants of their units (the left FIFO depth of
+``tmk_sel`` and the output FIFO stages of ``tmk_vagg`` and ``tmk_hagg``).
+``make lint`` checks that every wrapper elaborates against the synthesis
+build, but nothing checks that these constants stay equal to the units' own.
 
 Timing without placement
 ------------------------
@@ -796,22 +864,42 @@ from the other units it passes.
 Layout runs
 -----------
 
+``tmk_lbuf`` has no passing layout after two attempts (``make pnr
+PNR_UNIT=tmk_lbuf`` on 6f751cb and on 39982b4). The flow's synthesis gives
+53,249 cells and its 104 macros (234,731 um2, almost all of it macro area),
+and the die at 60% is 631 um square. In the first attempt the resizer buffered
+long nets along routes that cross the 166 um tall macros of the aggregation
+ring, and detailed placement could not move 37 of those buffers to a row within
+its default reach of about 27 um. The second attempt let the legalizer move
+cells up to 200 um. Its search then ran for 70 minutes without finishing and
+was stopped, because the placement already missed setup.
+
+Both attempts reached the same timing after the placement repair, −400.6 ps at
+WC with estimated wires and no clock tree. The path runs from the ring's row
+rotation register (``u_agg_ring.step_row_o``) through the rotation of the 31
+rows read from the banks to the output port ``agg_col_o``, which it reaches at
+2,400.6 ps against the 2,000 ps that the port budget of the SDC leaves. The
+rotation select fans out across the whole macro array, so a register stage
+after the rotation, or a floorplan that keeps the rotation next to the banks,
+is needed, which is an RTL or floorplan change. ``make synth`` (on 5b34453),
+which has no placement and lets the path run on into ``tmk_cwgt`` instead of
+ending at a port budget, gives ``tmk_lbuf`` a worst slack of +1,539.0 ps.
+
 ``tmk_post_median`` missed hold at BC by 7.2 ps on its first attempt and passed
 on its second, with the hold margin of the clock-tree repair. The first run of
 ``tmk_vagg_lane``, on earlier RTL, missed hold at the clock tree (port-to-flop
 paths of the right census window, with the port delays taken from the clock
 port), which the SDC fixed by taking port delays from the clock at a flop of
-the unit. ``tmk_lbuf`` failed both of its attempts in detailed placement,
-and after the placement repair both missed setup at WC by 400.6 ps on the
-path from the aggregation ring's rotation register through the row rotation
-to the output port ``agg_col_o``, as the README says in its known issues.
-Apart from these three, no unit has used an attempt that failed. ``tmk_mesh``
-closes hold at the fast corner by 2.2 ps.
+the unit. Apart from these and ``tmk_lbuf``, no unit has used an attempt that
+failed. ``tmk_mesh`` closes hold at the fast corner by 2.2 ps.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
 ``tmk_vagg_lane``) took 9 to 56 minutes each, and ``tmk_cwgt_vweight`` ran
-beside a CI run. Earlier runs beside other builds took 50 minutes to 2 hours 37
+beside a CI run. The runs of the other units on the tree of the ``tmk_lbuf``
+attempts took 9 to 50 minutes each, ``tmk_rd`` 540 s and ``tmk_regs`` 3,020 s
+beside the CI run and the whole-design synthesis (the README's layout table
+names 1afcc80 for both). Earlier runs beside other builds took 50 minutes to 2 hours 37
 minutes for parts of 7,000 to 13,000 cells. The detailed routing of the earlier
 ``tmk_vagg_lane`` run and of an earlier ``tmk_regs`` run was stopped by the
 kernel's memory killer while other jobs ran, and was rerun from the saved
