@@ -85,6 +85,72 @@ One test can be run by hand, for example::
    * - ``--seed``, ``--timeout``
      - Test seed, and a cycle limit replacing the default per frame
 
+CI and sign-off targets
+=======================
+
+``make ci`` is the test command, and ``.ci/run`` calls it after installing
+what it needs. It runs ``lint``, ``elab``, ``formal``, ``test``, ``coverage``
+and ``mutants`` side by side and fails if any of them fails. Each target also
+runs alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the simulation build (``rtl/tmk.f``)
+       and the synthesis build (``syn/tmk_syn.f``)
+   * - ``make test``
+     - The unit testbenches, the reference model's own tests and the
+       top-level tests of ``dv/tests/list``, from random initial state with
+       assertions on
+   * - ``make elab``
+     - Yosys reads the whole design and fails on a latch, a combinational
+       loop, an undriven or multiply driven net, or an inferred memory over
+       4,096 bits
+   * - ``make formal``
+     - The SymbiYosys proofs of the read tracker (``formal/rd``) and of the
+       line-buffer ring (``formal/lbuf``), each with a Verilator run of the
+       same checks as concurrent assertions, and the equivalence proofs of the
+       mutants that survive their tests (``formal/equiv``). Every proof is
+       unbounded (only the cover searches are bounded), and an undecided proof
+       fails (see `Formal proofs`_).
+   * - ``make coverage``
+     - Rebuilds the harness with line and functional coverage and runs the
+       list without the two throughput strips. It fails below 90% of lines or
+       branches in any unit and when a cover bin of
+       ``dv/coverage/cover_bins.txt`` is empty (see `Line and branch
+       coverage`_).
+   * - ``make mutants``
+     - Applies each row of the table of deliberate test bugs in
+       ``dv/mutants/table.tsv`` to a copy of the tree and runs the row's test,
+       which must fail (see `Mutants`_)
+
+An earlier ``.ci/run`` on ec76600, whose RTL and tests are those of 99c7826,
+took 2,559 s beside a layout run, ``make synth``, a full frame and a netlist
+build, and gave the same results as the run on 99c7826 that the README
+reports.
+
+The targets below run outside CI. ``make synth`` and ``make pnr`` are
+described in the integration guide, section "Synthesis and layout".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make full-frame``
+     - One 1280 by 800 frame
+   * - ``make model-accuracy``
+     - The accuracy measurement on the reference models (see `Targets`_)
+   * - ``make model-tuning``
+     - The sweep of the uniqueness ratio and the margin floor on the tuning
+       scene set from which the reset value of ``UNIQUENESS`` was chosen
+   * - ``make netlist-x``, ``make netlist-test``
+     - The linked netlist of ``make synth`` leaving reset in Icarus, and in
+       top-level tests (see `Netlist runs`_)
+
 Memory model
 ============
 
@@ -1908,6 +1974,15 @@ than it did before. The rows in the table do not change.
 
 Netlist runs
 ============
+
+``make netlist-x`` and ``make netlist-test`` run the linked netlist of ``make
+synth``, and neither is part of CI. The first resets it from an unknown state
+in Icarus with the ASAP7 cell models and checks that every control output is
+known. The second runs top-level tests of the harness on the whole netlist
+against the reference model, ``path_16x16_d16`` unless ``GLS_TESTS`` names
+others. Verilator builds each distinct part module of the netlist once as a
+library, and then the glue of ``tmk_top`` and the harness against those
+libraries, so that no RTL of the design but its package is in the build.
 
 ``make netlist-test`` runs top-level tests on the whole synthesized netlist in
 Verilator, which gives no X propagation and no timing, with cell models written
