@@ -74,8 +74,8 @@ figure and the RTL of each layout run (section "Results").
 Known issues
 ============
 
-The README lists each known issue with its reason and figures (section "Known
-issues"). ``tmk_lbuf`` has no passing layout after two attempts, because the rotation
+The README lists each known issue with its reason and the document section
+that gives its figures (section "Known issues"). ``tmk_lbuf`` has no passing layout after two attempts, because the rotation
 of its aggregation ring fans out across the macro array and misses setup, so
 the whole-block area is not formed. The glue of ``tmk_vagg``,
 ``tmk_hagg`` and ``tmk_sel`` is laid out only in part, and the whole-design

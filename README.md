@@ -85,65 +85,22 @@ make ci
 
 which `.ci/run` calls after installing what it needs. It runs `lint`, `elab`,
 `formal`, `test`, `coverage` and `mutants` side by side and fails if any of
-them fails. Each target also runs alone. `make lint` runs Verilator `-Wall` and
-slang on the simulation build (`rtl/tmk.f`) and the synthesis build
-(`syn/tmk_syn.f`). `make test` runs the unit testbenches, the reference model's
-own tests and the top-level tests of `dv/tests/list` from random initial state
-with assertions on. `make elab` reads the whole design into Yosys and fails on a
-latch, a combinational loop, an undriven or multiply driven net, or an inferred
-memory over 4,096 bits.
+them fails. Each target also runs alone. The [test plan](doc/test_plan.rst)
+says what each one checks (section "CI and sign-off targets"), and the
+[integration guide](doc/integration.rst) how `make synth` and `make pnr` run
+(section "Synthesis and layout"). These targets run outside CI:
 
-`make formal` runs the SymbiYosys proofs of the read tracker (`formal/rd`) and
-of the line-buffer ring (`formal/lbuf`), each with a Verilator run of the same
-checks as concurrent assertions, and the equivalence proofs of the mutants that
-survive their tests (`formal/equiv`). Every proof is unbounded (only the cover searches are bounded), and an
-undecided proof fails. `make coverage` rebuilds the harness with line and
-functional coverage, runs the list without the two throughput strips, fails
-below 90% of lines or branches in any unit and fails when a cover bin of
-`dv/coverage/cover_bins.txt` is empty. `make mutants` applies each row of the
-table of deliberate test bugs in `dv/mutants/table.tsv` to a copy of the tree
-and runs the row's test, which must fail.
-
-Other targets: `make full-frame` runs one 1280x800 frame, `make model-accuracy`
-runs the accuracy measurement on the reference models, `make model-tuning`
-sweeps the uniqueness ratio and the margin floor on the tuning scene set from
-which the reset value of `UNIQUENESS` was chosen, `make synth`
-synthesizes and times the whole design (or one unit with `UNIT=<module>`),
-`make pnr PNR_UNIT=<module>` takes one unit through the OpenROAD flow on ASAP7
-with the shared configuration and constraints in `syn/pnr/`, and `make
-netlist-x` and `make netlist-test` run the linked netlist of `make synth`. The
-first resets it from an unknown state in Icarus with the ASAP7 cell models and
-checks that every control output is known. The second runs top-level tests of
-the harness on the whole netlist against the reference model, `path_16x16_d16`
-unless `GLS_TESTS` names others. Verilator builds each distinct part module of
-the netlist once as a library, and then the glue of `tmk_top` and the harness
-against those libraries, so that no RTL of the design but its package is in
-the build. Neither target is part of CI.
-
-`make synth` maps `tmk_top` at the shipping configuration with the RAM macros
-of the wrapper in 16 separate Yosys runs, one for the glue of `tmk_top`, one
-per distinct unit module (the two caches differ in their parameters) and one
-per distinct lane module. The sixteen lanes of each pass are one module, mapped
-once and instantiated sixteen times. It buffers each part netlist on its own
-with OpenROAD's `repair_design`, links the buffered parts under `tmk_top` and
-times the whole with OpenSTA at the slow corner against
-`syn/pnr/constraint.sdc`. It also lists the combinational paths from an input
-to an output of each unit and fails on a chain of them through more than one
-unit. The timing has no placement, so it leaves out wire load, the routing
-between units and the clock tree across units.
-
-The whole block, about 1.44 million cells after synthesis, is far above what
-one layout run on this machine holds (about 60,000 cells take 18 GB). Layout
-therefore goes unit by unit from one configuration and one SDC, and `tmk_vagg`,
-`tmk_hagg` and `tmk_sel` go by lane or part. The per-unit layouts cover
-placement, clock tree, routing and both corners inside each unit. Together
-with `make synth` they leave out the routing between units and the clock tree
-across units.
+| Target | What it runs |
+|---|---|
+| `make full-frame` | One 1280x800 frame |
+| `make model-accuracy`, `make model-tuning` | Accuracy and the `UNIQUENESS` sweep on the reference models |
+| `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit |
+| `make pnr PNR_UNIT=<module>` | Layout of one unit in the OpenROAD flow on ASAP7 |
+| `make netlist-x`, `make netlist-test` | The netlist of `make synth` leaving reset from an unknown state in Icarus, and in top-level tests |
 
 Tools: Verilator 5.052, Yosys 0.69 with read_slang, slang, SymbiYosys, Verible,
 OpenROAD with the ASAP7 platform of OpenROAD-flow-scripts, g++ and Python 3.
-Large inputs are rendered at run time by the harness. The SoC-level view of the
-block is in [doc/integration.rst](doc/integration.rst).
+Large inputs are rendered at run time by the harness.
 
 ## Results
 
@@ -183,17 +140,24 @@ frame at the reset settings shows the whole-frame rate with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` |
 
+`.ci/run` passed on a clean clone of 99c7826 with an empty HOME in 729 s, with
+the machine to itself. The stages ran side by side and passed at lint 101 s,
+elab 107 s, formal 283 s, test 644 s, mutants 708 s and coverage 729 s, with
+105 top-level tests in the list and 103 of them under coverage. Later commits
+change only README.md.
+
 ### Layout
 
-Each unit is laid out on its own by `make pnr PNR_UNIT=<unit>` at the
-shipping configuration, with `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`
-at 2,500 ps, and `tools/pnr_check.py` reads the figures from the flow's
-reports. A unit passes when every net is routed with 0 router DRC violations
-and has no negative setup or hold slack at the slow corner (WC) or the fast
-corner (BC). The table gives setup at WC and hold at BC. `tmk_sel`, `tmk_cwgt`, `tmk_post` and
-`tmk_tcache` are above what one run holds, so their parts are laid out
-instead, each with the parameters that its unit gives it. Cells and area count
-logic cells and macros, without fill, tap and decap cells.
+The whole block, about 1.44 million cells after synthesis, is far above what
+one layout run holds, so it is laid out unit by unit from one configuration and
+one SDC (`syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, 2,500 ps), by lane
+for `tmk_vagg` and `tmk_hagg` and by part for `tmk_sel`, `tmk_cwgt`, `tmk_post`
+and `tmk_tcache`. Each row is one run of `make pnr PNR_UNIT=<unit>` at the
+shipping configuration. A unit passes when every net is routed with 0 router
+DRC violations and no setup or hold slack is negative at the slow corner (WC)
+or the fast corner (BC). Cells and area count logic cells and macros without
+fill, tap and decap cells. The routing and the clock tree between units have
+no layout.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -227,198 +191,28 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_vagg_glue_layout` (output FIFO of `tmk_vagg`) | 12,332 | 1,785 | 42.1% | +1,021.1 | +36.1 | 0 | pass | cda8230, unit RTL unchanged since |
 | `tmk_hagg_glue_layout` (output FIFO of `tmk_hagg`) | 17,311 | 2,564 | 41.8% | +1,087.3 | +32.9 | 0 | pass | cda8230, unit RTL unchanged since |
 
-"Unit RTL unchanged since" means that the source files of the unit and of
-every module it instantiates are the same in this tree, and that the SDC
-differs at most in the parameters of other units. A commit in the RTL column is
-the commit of the clone that ran the layout. Why the older rows still stand,
-and the hold margin that the configuration keeps since 85e7a84, are explained
-in the [integration guide](doc/integration.rst), section "Layout runs".
-
-`tmk_cwgt` is laid out as its three parts, `tmk_cwgt_census`,
-`tmk_cwgt_vweight` and `tmk_cwgt_hweight`. `tmk_post` is laid out as its parts
-`tmk_post_lr` (which holds `tmk_post_delay`), `tmk_post_median`, the disparity
-instance of `tmk_post_plane` and the write manager `tmk_post_write`. Outside
-these instances `tmk_post` holds only wires. The confidence instance of
-`tmk_post_plane` differs only in its pixel width (`PixelBytes` 1 against 2).
-The parts of the left tile cache, the one with the deeper sample FIFO, are
-laid out with the depths that it gives them (`make pnr
-PNR_UNIT=tmk_tcache_tag`, and likewise `tmk_tcache_miss` and
-`tmk_tcache_data`). Their stage types default to the ones in `tmk_pkg` that
-`tmk_tcache` uses. The input and sample FIFOs of `tmk_tcache` have no module
-of their own, so they run under the layout wrapper `tmk_tcache_fifo_layout` in
-`syn/pnr/`. `tmk_lbuf` is 98% macro area, so it takes a core utilization of
-60% instead of the shared 40%, and its legalizer may move a cell up to 200 um
-(see below). `tmk_post_write` is
-so small that the flow's floorplan rounds its core up to 53% utilization.
-The total-weight lane of `tmk_hagg` runs as `make pnr
-PNR_UNIT=tmk_hagg_weight_lane`, a name that the configuration maps to
-`tmk_hagg_lane` with one group.
-
-Logic outside the units, lanes and parts runs under layout wrappers in
-`syn/pnr/` that only instantiate modules of the RTL, with the parameters and
-types that their units give them. `tmk_sel_glue_layout` holds the merge loop
-stage `tmk_sel_best` and the 16-entry left result FIFO of `tmk_sel`. It leaves
-out the input register of `tmk_sel` (484 flops), the candidate masks, the left
-credit count and the gating of the output valids. `tmk_top_glue_layout` holds
-the three read request skids and the column packet skid of `tmk_top`, and
-outside them `tmk_top` has only wires, the frame flush and two line-count
-strobes. Its 3,730 pins would not fit the die edge at the shared utilization,
-so it takes 20%. `tmk_vagg_glue_layout` and `tmk_hagg_glue_layout` hold the output
-FIFO of each pass with its credit count. They leave out the logic written in
-the units themselves, which in a Yosys run that kept the FIFOs as modules (no
-make target repeats it) took 7,168 cells and 1,678 flops in `tmk_vagg` (the
-packet register, the stage registers, the column weight sum and the rotation
-back to disparity order) and 4,201 cells and 546 flops in `tmk_hagg` (the
-input register, the window slot counters, the weight ordering and the stage
-registers).
-
-`tmk_lbuf` has no passing layout after two attempts. The flow's synthesis
-gives 53,249 cells and its 104 macros (234,731 um2, almost all of it macro
-area), and the die at 60% is 631 um square. In the first attempt the resizer
-buffered long nets along routes that cross the 166 um tall macros of the
-aggregation ring, and detailed placement could not move 37 of those buffers to
-a row within its default reach of about 27 um. The second attempt let the
-legalizer move cells up to 200 um. Its search then ran for 70 minutes without
-finishing and was stopped, because the placement already missed setup. Both
-attempts reached the same timing after the placement repair, −400.6 ps at WC
-with estimated wires and no clock tree, on the path from the ring's row
-rotation register (`u_agg_ring.step_row_o`) through the rotation of the 31 rows
-read from the banks to the output port `agg_col_o`, which arrives at 2,400.6
-ps against the 2,000 ps that the port budget of the SDC leaves. The rotation
-select fans out across the whole macro array. The runs of the other units on
-this tree took 9 to 50 minutes each (`tmk_rd` 540 s, `tmk_regs` 3,020 s beside
-the CI run and the whole-design synthesis).
-
-The whole-block area is the sum of the unit and part layouts, with the lanes
-of `tmk_vagg` and `tmk_hagg` counted sixteen times, the total-weight lane once
-and `tmk_tcache` twice, plus the glue of `tmk_vagg`, `tmk_hagg` and `tmk_top`
-from `make synth` (17,303, 18,982 and 14,256 cells, 2,702.5, 2,841.7 and
-2,313.1 um2). The layouts of those three glue wrappers are not added, because
-the `make synth` terms count the same logic. The confidence instance of
-`tmk_post_plane` is counted at the area of the disparity instance, and the
-right tile cache at the figures of the left one. Without `tmk_lbuf` the sum is
-246,991.3 um2 (the terms are in the [integration guide](doc/integration.rst),
-section "Layout area"), and the sum is not formed while `tmk_lbuf` has no
-passing layout. With the synthesized area of `tmk_lbuf` (234,730.8 um2) in
-place of its layout it would be 481,722 um2, against 455,912 um2 for the whole
-design after `make synth` before buffering.
-
-`.ci/run` passed on a clean clone of 99c7826 with an empty HOME in 729 s, with
-the machine to itself. The stages ran side by side and passed at lint 101 s,
-elab 107 s, formal 283 s, test 644 s, mutants 708 s and coverage 729 s, with
-105 top-level tests in the list and 103 of them under coverage. An earlier run
-on ec76600, whose RTL and tests are those of this tree, took 2,559 s beside a
-layout run, `make synth`, a full frame and a netlist build, and gave the same
-results. Later commits change only README.md.
+"Unit RTL unchanged since" means that the unit and every module it instantiates
+have the same source files in this tree, and that the SDC differs at most in
+the parameters of other units. The RTL column names the commit of the clone
+that ran the layout. The [integration guide](doc/integration.rst) gives the
+parts and utilizations (section "Synthesis and layout"), the glue wrappers
+("Glue wrappers"), the attempts of `tmk_lbuf` and why the older rows stand
+("Layout runs"), and the whole-block area sum ("Layout area").
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after two attempts (`make pnr
-  PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. Its best figure
-  is a setup slack of −400.6 ps at WC after the placement repair, with
-  estimated wires and no clock tree, on the path from the aggregation ring's
-  row rotation register `u_agg_ring.step_row_o` through the rotation of the 31
-  rows read from the banks to the output port `agg_col_o` (2,400.6 ps against
-  the 2,000 ps that the port budget leaves). The rotation select fans out
-  across the 631 um macro array. Neither attempt got through detailed
-  placement: the first left 37 buffers on top of macros, and the second, with
-  a reach of 200 um, was stopped after 70 minutes of legalization. A register
-  stage after the rotation, or a floorplan that keeps the rotation next to the
-  banks, is needed, which is an RTL or floorplan change. `make synth`, which
-  has no placement and lets the path run on into `tmk_cwgt` instead of ending
-  at a port budget, gives `tmk_lbuf` a worst slack of +1,539.0 ps. Every other unit and part passes
-  (`make pnr PNR_UNIT=<unit>`), and the glue left out of the layouts is
-  described in section "Layout".
-- The whole-design timing of `make synth` has no placement and no hold check,
-  so it leaves out wire load, the routing between units and the clock tree
-  across units. Its search for combinational paths through more than one unit
-  stops at 2,000 paths for one pair of unit pins (see the
-  [integration guide](doc/integration.rst), section "Timing without
-  placement").
-- `make netlist-test` runs the whole netlist in Verilator, with no X
-  propagation and no timing, and a mismatch is not traced to one part. `make
-  netlist-x` leaves the aggregation lanes (about 1 million cells) unknown
-  instead of simulating them, and tries one idle input pattern for 200 cycles
-  after reset (see the [test plan](doc/test_plan.rst), section "Netlist
-  runs").
-- A frame start relies on an empty read path, because the read-request skid
-  buffers in `tmk_top` are cleared on an abort only, as `tmk_rd` is. Assertions
-  at the end of `tmk_top` check this in every top-level test and the
-  `skid_abort_*` tests aim at it, but it is argued, not proved, for every
-  sequence (see the [test plan](doc/test_plan.rst), section "Aborts with held
-  reads").
-- The line-buffer ring is proved at two small sizes only, and the aggregation
-  ring, wider frames and pixel periods above 2 are checked only in simulation.
-  The read-tracker proof assumes that the clients and the memory keep the rules
-  of the specification and of AXI4, and leaves out the arbitration order
-  between clients (see the [test plan](doc/test_plan.rst), section "Formal
-  proofs").
-- Of the 54 mutant rows, 40 are killed by their tests and eight are proved
-  equivalent (`make mutants`, `make formal`), m014 and m024 at a reduced size
-  because the induction at the shipping size did not finish in 20 minutes.
-  The proofs of m027 and m040 show that the synthesized design is unchanged,
-  not that the assertion their logic feeds still checks, and m041 is proved at
-  the shipping parameters only. Six rows are removed because their lines are
-  gone, none is waived, and m065 is killed only by the configuration assertion
-  of `tmk_hagg` (see the [test plan](doc/test_plan.rst), section "Mutants").
-- The column-cyclic horizontal window loads 16 flops per lane and group instead
-  of shifting 480, but the lane does not get smaller (24,918 cells against
-  24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
-- In `make coverage` nine points are excluded with reasons in
-  `dv/coverage/exclusions.txt`, and the two throughput
-  strips are left out to keep the stage near ten minutes (see the
-  [test plan](doc/test_plan.rst), section "Line and branch coverage").
-- The line fetches that `REC_MISS_LEFT` and `REC_MISS_RIGHT` count are
-  compared with the port and held to a floor taken from the configuration and
-  the meshes, but not predicted, because they depend on the geometry of the
-  tile caches, which the specification leaves open. In every test the next
-  frame's first request came 5 cycles after the interrupt of the frame before,
-  so only `counters_b2b_page_vary`, which closes each frame's count 200 cycles
-  after the interrupt, hands the port to the next frame before the close.
-  Requests that meet in one cycle of the sequencer are checked only in
-  `unit-regs`, with the units replaced by stubs (see the
-  [test plan](doc/test_plan.rst), section "Not covered").
-- The census ring reads one column every two cycles at every level count, and
-  at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly
-  slower than one pixel per period. Only 128 levels has a throughput target.
-- Some harness checks are weaker than they look. The phantom sweeps place
-  their points from a calibration frame that each test runs first, but the
-  ports do not show the phantom steps, so their window rests on an argument
-  (one write latency for every burst, at least two cycles a column step, a 16
-  by 16 frame) and the sweep puts at least one point, not every cycle, inside
-  the steps. The check that no read is outstanding at a normal frame end passes
-  with a wide margin. The last new AR or AW after an error or ABORT is checked
-  in every test against the specification's 3, 2 and 1 cycles, but only
-  `held_error_reads`, `held_error_writes` and `skid_abort_after_start` raise a
-  request near the event, and each reaches its limit exactly. A fault that
-  ends the frame when the write manager has sent the last burst of either
-  plane, instead of both, was caught by no test in a scratch copy, not even by
-  `wr_b_late_disparity` and `wr_b_late_confidence`, which hold the last B
-  response of one plane about 20,000 cycles. Both planes take their last pixel
-  in the same cycle and every earlier burst must be answered before the frame
-  can end, so the two conditions can differ for a few cycles at most. This is
-  argued, not proved (see the [test plan](doc/test_plan.rst), sections "Not
-  covered" and "Frame end after both planes").
-- The block raises no AXI request before START, so an AXI handshake in the
-  first cycle after reset is only offered by the memory, while the APB access
-  in that cycle is made in every test. The split of node rows and output rows
-  into bursts is checked against the rules of the specification but not
-  predicted. `make netlist-x` simulates four macro shapes with a model
-  generated from the 256x32 one, and the proofs take reset at whole clock
-  cycles (see the [test plan](doc/test_plan.rst), sections "Not covered",
-  "Netlist runs" and "Formal proofs").
-- No mutant row has been drawn from `tmk_pkg` yet, so of its shared functions
-  only the colour distance is reached (by m043), and the weight lookup and the
-  burst-length function by no row. `tools/mutants_draw.py` now offers their
-  bodies to future draws (see the [test plan](doc/test_plan.rst), section
-  "Mutants").
-- `tmk_cwgt` copies the fields between its step structs one by one,
-  `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its
-  packers to offer no burst during an abort, and `tmk_tcache` elaborates only
-  at the default cache geometry. The [design document](doc/design.rst)
-  explains each in section "Known limits".
-- The layout wrappers in `syn/pnr` repeat a few constants of their units (the
-  left FIFO depth of `tmk_sel` and the output FIFO stages of `tmk_vagg` and
-  `tmk_hagg`). `make lint` checks that every wrapper elaborates against the
-  synthesis build, but nothing checks that these constants stay equal to the
-  units' own.
+- `tmk_lbuf` misses the layout check after two attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. Neither attempt got through detailed placement, and both reached a setup slack of −400.6 ps at WC after the placement repair, with estimated wires and no clock tree, on the path from `u_agg_ring.step_row_o` through the rotation of the 31 rows to the output port `agg_col_o`, whose rotation select fans out across the macro array. A register stage after the rotation, or a floorplan that keeps the rotation next to the banks, is needed. Every other unit and part passes (integration guide, section "Layout runs").
+- The whole-design timing of `make synth` has no placement and no hold check, so it leaves out wire load, the routing between units and the clock tree across units. Its search for combinational paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, section "Timing without placement").
+- `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
+- A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
+- The line-buffer ring is proved at two small sizes only, and the aggregation ring, wider frames and pixel periods above 2 are checked only in simulation. The read-tracker proof assumes that the clients and the memory keep the rules of the specification and of AXI4, and leaves out the arbitration order between clients (test plan, section "Formal proofs").
+- Of the 54 mutant rows, 40 are killed by their tests and eight are proved equivalent (`make mutants`, `make formal`). m014 and m024 are proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
+- The column-cyclic horizontal window loads 16 flops per lane and group instead of shifting 480, but the lane does not get smaller (24,918 cells against 24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
+- `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
+- `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
+- The census ring reads one column every two cycles at every level count, and at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly slower than one pixel per period. Only 128 levels has a throughput target.
+- Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, the check for outstanding reads at a normal frame end passes with a wide margin, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit. A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
+- The block raises no AXI request before START, so an AXI handshake in the first cycle after reset is only offered by the memory, while the APB access in that cycle is made in every test. The split into bursts is checked against the specification but not predicted, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
+- No mutant row has been drawn from `tmk_pkg` yet, so the colour distance is reached only by m043, and the weight lookup and the burst-length function by no row (test plan, section "Mutants").
+- `tmk_cwgt` copies the fields between its step structs one by one, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
+- The layout wrappers in `syn/pnr` repeat a few constants of their units, and `make lint` only checks that they elaborate, not that the constants stay equal (integration guide, section "Glue wrappers").
