@@ -61,7 +61,7 @@ figure and the RTL of each layout run (section "Results").
    negative slack, no combinational path through two units", "1,441,762 cells, 455,912
    um2, +967.8 ps, 0 paths", "``make synth``"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
-   setup or hold slack", "met by 27 units, lanes, parts and glue wrappers.
+   setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
    ``tmk_lbuf`` missed, −400.6 ps setup at WC after placement in both attempts",
    "``make pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control

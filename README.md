@@ -101,7 +101,7 @@ undecided proof fails. `make coverage` rebuilds the harness with line and
 functional coverage, runs the list without the two throughput strips, fails
 below 90% of lines or branches in any unit and fails when a cover bin of
 `dv/coverage/cover_bins.txt` is empty. `make mutants` applies each row of the
-table of deliberate test bugs in `dv/mutants/table.tsv` to a copy of the tree
+table of one-line RTL faults in `dv/mutants/table.tsv` to a copy of the tree
 and runs the row's test, which must fail.
 
 Other targets: `make full-frame` runs one 1280x800 frame, `make model-accuracy`
@@ -172,7 +172,7 @@ frame at the reset settings shows the whole-frame rate with them on).
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,537 lines and 844 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
+| Mutant table of one-line RTL faults | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,441,762 cells in all and 536,767 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,912 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 1,502 s with two runs at a time beside a layout, a CI run and a full frame, peak 5.3 GB | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,729 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
