@@ -106,8 +106,9 @@ Plan review
        column-cyclic ``tmk_hagg_lane`` and the total-weight lane of
        ``tmk_hagg`` clean with positive slack at both corners, and
        ``make synth`` maps the full design lane by lane and times it linked
-       (README, section "Results"). The logic of both units outside their
-       lanes has no layout.
+       (README, section "Results"). Outside their lanes only the output
+       FIFO of each unit is laid out, under a layout wrapper, and the rest of
+       their logic has no layout.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.
