@@ -752,7 +752,10 @@ placement. It gives 1,441,762 cells (536,767 distinct, because the sixteen
 lanes of each pass are one module), 455,912 um2 before buffering and +967.8 ps
 of worst setup and recovery slack, with no combinational path from an input to
 an output through more than one unit. ``make synth UNIT=<module>``
-does the same for one unit.
+does the same for one unit. These figures, the area after synthesis in
+section "Four instances" and the frame of ``make full-frame`` in section
+"Clock and reset" come from the RTL before 56664ba, which registers the two
+column outputs of ``tmk_lbuf``.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC

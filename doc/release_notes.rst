@@ -11,7 +11,9 @@ through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
 release candidate, because one sign-off check is not met yet: the layout of
-``tmk_lbuf``.
+``tmk_lbuf``. The column outputs of ``tmk_lbuf`` were registered after the
+runs below, and every result below except the proofs comes from the earlier
+RTL of that unit.
 
 Tested configurations
 =====================

@@ -12,7 +12,9 @@ This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues in one page. The tree is a
 release candidate, because one sign-off check is not met yet: the layout of
-`tmk_lbuf` (see the known issues).
+`tmk_lbuf` (see the known issues). The census and aggregation columns of
+`tmk_lbuf` leave through a register since 56664ba, and the checks that run
+`tmk_lbuf` have not been repeated on that RTL (see section "Results").
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -147,11 +149,15 @@ block is in [doc/integration.rst](doc/integration.rst).
 
 ## Results
 
-Every figure below was measured by the make target named in its row, on the
-RTL of this tree. The rows of `make test`, `make coverage`, `make formal` and
-`make mutants` come from the `.ci/run` of 99c7826 described below, and those of
-`make synth`, `make netlist-x`, `make netlist-test` and `make full-frame` from
-a clone of 5b34453, whose RTL is that of this tree. The two throughput strips
+Every figure below was measured by the make target named in its row. The rows
+of `make test`, `make coverage`, `make formal` and `make mutants` come from the
+`.ci/run` of 99c7826 described below, and those of `make synth`, `make
+netlist-x`, `make netlist-test` and `make full-frame` from a clone of 5b34453.
+The RTL of both differs from this tree only in `tmk_lbuf`, whose two column
+outputs are registered since 56664ba. Every row of a target that runs `tmk_lbuf` was
+therefore measured on its earlier RTL. Only the rows of `make formal`, `make
+model-accuracy`, `make model-tuning` and `make synth UNIT=<module>` come from
+targets that do not run it. The two throughput strips
 run with the left-right check, the median and the uniqueness test off (the
 frame at the reset settings shows the whole-frame rate with them on).
 
@@ -206,7 +212,7 @@ logic cells and macros, without fill, tap and decap cells.
 | `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache` input and sample FIFOs (left cache, `tmk_tcache_fifo_layout`) | 19,914 | 2,897 | 40.5% | +894.7 | +45.1 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb |
-| `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, unit RTL unchanged since |
+| `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, unit RTL changed since in 56664ba |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
@@ -307,9 +313,10 @@ design after `make synth` before buffering.
 the machine to itself. The stages ran side by side and passed at lint 101 s,
 elab 107 s, formal 283 s, test 644 s, mutants 708 s and coverage 729 s, with
 105 top-level tests in the list and 103 of them under coverage. An earlier run
-on ec76600, whose RTL and tests are those of this tree, took 2,559 s beside a
+on ec76600, whose RTL and tests are those of 99c7826, took 2,559 s beside a
 layout run, `make synth`, a full frame and a netlist build, and gave the same
-results. Later commits change only README.md.
+results. Of the commits after 99c7826, only 56664ba changes more than
+README.md, and it changes `tmk_lbuf`.
 
 ## Known issues
 
@@ -322,11 +329,11 @@ results. Later commits change only README.md.
   the 2,000 ps that the port budget leaves). The rotation select fans out
   across the 631 um macro array. Neither attempt got through detailed
   placement: the first left 37 buffers on top of macros, and the second, with
-  a reach of 200 um, was stopped after 70 minutes of legalization. A register
-  stage after the rotation, or a floorplan that keeps the rotation next to the
-  banks, is needed, which is an RTL or floorplan change. `make synth`, which
+  a reach of 200 um, was stopped after 70 minutes of legalization. Since
+  56664ba the rotated column leaves `tmk_lbuf` through a register, and no
+  layout has been run on that RTL. On the earlier RTL `make synth`, which
   has no placement and lets the path run on into `tmk_cwgt` instead of ending
-  at a port budget, gives `tmk_lbuf` a worst slack of +1,539.0 ps. Every other unit and part passes
+  at a port budget, gave `tmk_lbuf` a worst slack of +1,539.0 ps. Every other unit and part passes
   (`make pnr PNR_UNIT=<unit>`), and the glue left out of the layouts is
   described in section "Layout".
 - The whole-design timing of `make synth` has no placement and no hold check,
