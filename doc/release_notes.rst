@@ -11,7 +11,9 @@ through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
 release candidate, because one sign-off check is not met yet: the layout of
-``tmk_lbuf``.
+``tmk_lbuf``. The column outputs of ``tmk_lbuf`` were registered after the
+runs below, and every result below except the proofs comes from the earlier
+RTL of that unit.
 
 Tested configurations
 =====================
@@ -61,7 +63,7 @@ figure and the RTL of each layout run (section "Results").
    negative slack, no combinational path through two units", "1,441,762 cells, 455,912
    um2, +967.8 ps, 0 paths", "``make synth``"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
-   setup or hold slack", "met by 27 units, lanes, parts and glue wrappers.
+   setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
    ``tmk_lbuf`` missed, −400.6 ps setup at WC after placement in both attempts",
    "``make pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
