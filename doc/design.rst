@@ -191,12 +191,13 @@ Skid buffers
 
 Several units pass a handshake from an input to an output in the same cycle.
 The ready of ``tmk_vagg`` follows its flush, ``tmk_cwgt`` passes the ready of
-its column packets on to the aggregation columns of ``tmk_lbuf``, a read client
-lowers its request valid on its flush, and ``tmk_rd`` grants a request from the
-valids of all clients. Two such units in a row make one combinational path
-through both, which the timing run of a single unit never sees. ``tmk_top``
-therefore places a ``tmk_skid`` on the column packets from ``tmk_cwgt`` to
-``tmk_vagg`` and on the request stream of each read client.
+its column packets on to the aggregation columns of ``tmk_lbuf`` (where it ends
+at the column register), a read client lowers its request valid on its flush,
+and ``tmk_rd`` grants a request from the valids of all clients. Two such units
+in a row make one combinational path through both, which the timing run of a
+single unit never sees. ``tmk_top`` therefore places a ``tmk_skid`` on the
+column packets from ``tmk_cwgt`` to ``tmk_vagg`` and on the request stream of
+each read client.
 
 A skid buffer drives valid, payload and ready from flops, takes a word in every
 cycle and adds one cycle of latency. It is emptied by the same signal as the
@@ -243,6 +244,62 @@ outside flag of its camera. Chroma samples carry ``chroma`` set, and their
 columns count chroma samples (two bytes each). The caches return quads in the
 order of their samples, and ``tmk_remap`` joins one left luma quad, one left
 chroma quad and one right luma quad into a rectified pixel.
+
+Line-buffer columns
+-------------------
+
+``tmk_lbuf`` holds two ``tmk_lbuf_ring``. The census ring takes rectified
+pixels and gives ``tmk_cwgt`` one 7-row column per step, with three pad steps
+after each row end. The aggregation ring takes the aggregation words back and
+gives one 31-row column per step, followed by the 15 phantom steps of the frame
+end. A ring reads all its banks in one cycle and holds the step in its own
+step register while the banks keep their read words. The census ring reads at
+most once every 2 cycles at any number of levels, and the aggregation ring at
+most once per pixel period ``P``.
+
+Each column then passes its bank selection (the rows clamped into the frame
+for the census ring, the 32-bank rotation and the frame mask for the
+aggregation ring) and enters a column register in ``tmk_lbuf``, which drives
+the port. A column register is loaded only when it is empty, and its ready to
+the ring is its empty flag. Neither the load enable nor the ring's ready
+therefore depends on the ready of ``tmk_cwgt``, and the rotation ends at a flop
+of the unit rather than at a port. That path, from the ring's step row
+through the rotation to ``agg_col_o``, failed setup in the earlier layouts of
+``tmk_lbuf``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Loaded
+     - Emptied
+   * - census column (``tmk_census_col_t``)
+     - 240 and valid
+     - when the census ring offers a step and the register is empty
+     - by the ready of ``tmk_cwgt``, ``frame_start`` or ``frame_abort``
+   * - aggregation column (``tmk_agg_col_t``)
+     - 2,349 and valid
+     - when the aggregation ring offers a step and the register is empty
+     - by the ready of ``tmk_cwgt``, ``frame_start`` or ``frame_abort``
+
+A column reaches ``tmk_cwgt`` one cycle after it leaves its ring, and a
+register passes at most one step every two cycles. A step with a read loses
+nothing by this, because the ring reads the next column while the register
+still holds the last one. Steps without a read go from one cycle each to two:
+the three pad steps of each census row and the 15 phantom steps. When nothing
+stalls it, a census row thus takes ``2W + 6`` cycles from the read of its
+column 0 to that of the next row (2,566 cycles at ``W = 1280``).
+
+The ring may read column ``c + 1`` while the register holds column ``c``. Its
+next column is then ``c + 2``, and its writer may fill the oldest bank at the
+columns below ``c + 2``. Both held columns have been read already, and a bank
+keeps its read word until its next read, which waits for the ring's step
+register to empty. ``frame_start`` and ``frame_abort`` empty the column
+registers in the same cycle as the rings and ``tmk_cwgt``, also when a column
+loads in that cycle. A frame start never finds a column held, because an
+abort has emptied the registers, and a frame that ends normally has taken its
+last census and aggregation steps before its last pixel is written.
 
 Column steps
 ------------
@@ -335,6 +392,14 @@ that every single-port line-buffer bank has a read slot and a write slot per
 pixel. Only ``G = 8`` has a throughput target. At smaller ``G`` a unit may hold
 off its input while its own buffers are busy. A stall anywhere in the engine
 holds the whole engine, and the rings and FIFOs upstream absorb it.
+
+At ``G = 8`` the aggregation ring reads a row in ``8W`` cycles and the census
+ring needs ``2W + 6``, so the census ring is far ahead. The column registers
+then cost only two cycles of latency from a rectified pixel to its column
+packet, one in each ring's column, and a pixel still takes 8 cycles. At ``G``
+of 1 and 2 the aggregation ring would read a row in ``2W`` cycles, so the
+census ring sets the pace at ``2 + 6 / W`` cycles per pixel unless the front
+end is slower, for example 2.005 at ``W = 1280`` and 2.375 at ``W = 16``.
 
 Known limits
 ============

@@ -469,3 +469,86 @@ this search, so its counts are those of the tree it ran on.
        count and cycle counter.
    * - Random words of ``tb_fakeram7`` and ``tb_ram_check``
      - Kept apart. The width is a parameter of each module.
+
+Line-buffer column registers
+============================
+
+The layout of ``tmk_lbuf`` missed setup by 400.6 ps on the path from the
+aggregation ring's step row through the 32-bank rotation to ``agg_col_o``.
+Both columns of ``tmk_lbuf`` were then registered after their bank selection,
+each in a register that is loaded only when it is empty, and the change was
+reviewed like the plan. Working the cases through ``tmk_lbuf``,
+``tmk_lbuf_ring``, the three parts of ``tmk_cwgt`` and their connection in
+``tmk_top`` found no fault in the handshakes, a slower pace at 16 and 32
+levels, and a timing margin that only a new layout can confirm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Case worked, no fault. At 128 levels with ``tmk_cwgt`` stalled, the
+       aggregation column register holds column ``c``, the ring's step
+       register holds ``c + 1`` and the ring's next column is ``c + 2``, so
+       the writer may fill the oldest bank below ``c + 2``. Further cases: an
+       abort or a frame start in the cycle a column loads, the first cycle
+       after reset, and the loop through ``tmk_cwgt`` with one more column
+       buffered after each ring.
+     - none
+     - None needed. Both held columns were read before the writer may reach
+       them, and a bank keeps its read word until its next read, which waits
+       for the ring's step register to empty. An abort or a frame start
+       empties the registers in the same cycle as the rings and
+       ``tmk_cwgt``, and a frame start never finds a column held. After
+       reset both registers are empty and the rings take nothing until a
+       frame starts. No wait closes a loop, because the aggregation reader
+       waits for words only while the writer is inside its lead of 17 rows,
+       and the writer waits only when the reader has every row it needs.
+     - ``unit-lbuf`` with both seeds (aborts, a reset in mid-frame,
+       back-to-back frames, 16 to 128 levels, random stalls), mutants m026,
+       m028, m052 and m053 still killed, and a scratch copy of ``tb_lbuf``
+       that aborts after each of 1 to 40 packets at 16 and 128 levels, each
+       followed by a checked frame, which met a column load in the abort
+       cycle 38 times. No make target repeats the scratch run.
+   * - L2
+     - A tall frame at 16 or 32 levels (``P = 2``) with no stalls. The pad
+       steps now take two cycles each, so a census row takes ``2W + 6``
+       cycles against ``2W`` for the aggregation ring, and the engine runs at
+       ``2 + 6 / W`` cycles per pixel instead of ``2 + 3 / W``. Over rows 20
+       to 395, a 16x400 frame ran at 2.36 cycles per step and a 64x400 frame
+       at 2.09 (2.18 and 2.05 before the change). The rule of
+       ``unit-lbuf`` that a step takes at most one pixel period without
+       stalls runs only on 16-row frames, where every row is written before
+       the first aggregation read, so it misses this. It fails on these tall
+       frames before the change as well.
+     - low
+     - None in the RTL. No target applies below 128 levels, and at
+       ``W = 1280`` the pace is 2.005 cycles per pixel. At 128 levels the
+       census ring needs ``2W + 6`` of the ``8W`` cycles of a row, and a
+       pixel still takes 8 cycles. The design document states the pace.
+     - The scratch copy of ``tb_lbuf`` of L1, which also ran 16x400 and 64x64
+       frames at 128 levels at 8.00 cycles per step. No make target repeats
+       it.
+   * - L3
+     - Timing of the registered path, by count and not run. The path that
+       failed now ends at the aggregation column register instead of at
+       ``agg_col_o``. With the 2,400.6 ps of the failed layout it gets the
+       whole 2,500 ps period less the setup of the flop (15 to 35 ps in the
+       slow-corner library) and its load multiplexer. That is a margin of some
+       tens of ps before the clock tree, and more if part of the old figure
+       was wire to the port. The census path, at about +209 ps to its port,
+       gets about +650 ps. The registers add 2,591 flops with asynchronous
+       reset and their load multiplexers, about 5,200 cells on the 53,353 of
+       the last synthesis of ``tmk_lbuf``, near the 60,000 cells for which the
+       README gives 18 GB of layout memory.
+     - none shown
+     - None before a new layout. If the margin is too thin, the rotation
+       select can come from registers of its own, one per group of banks,
+       loaded with the step row plus 17, which takes the adder and part of the
+       select fan-out off the path.
+     - ``make pnr PNR_UNIT=tmk_lbuf``, not rerun for this change
