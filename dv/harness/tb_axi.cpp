@@ -14,6 +14,11 @@ constexpr uint32_t kPageBytes = 4096;
 
 uint32_t roundup64(uint32_t value) { return (value + 63u) & ~63u; }
 
+// Whether a write burst at row and column of a plane ends its last row
+bool closes_plane_at(const PlaneWindow& plane, uint32_t row, uint32_t column, uint32_t bytes) {
+  return row + 1 == plane.rows && column + bytes == plane.row_bytes;
+}
+
 // Output plane of a write burst (0 disparity, 1 confidence, -1 neither), and
 // whether the burst ends the plane's last row
 int output_plane(const FrameLayout& layout, uint32_t address, uint32_t bytes, bool& closes_plane) {
@@ -23,7 +28,7 @@ int output_plane(const FrameLayout& layout, uint32_t address, uint32_t bytes, bo
     uint32_t row = 0;
     uint32_t column = 0;
     if (planes[plane]->contains(address, bytes, row, column)) {
-      closes_plane = row + 1 == planes[plane]->rows && column + bytes == planes[plane]->row_bytes;
+      closes_plane = closes_plane_at(*planes[plane], row, column, bytes);
       return plane;
     }
   }
@@ -576,14 +581,12 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
       frame.any_request = true;
       frame.first_request_cycle = cycle;
     }
-    bool closes_plane = false;
-    int plane = output_plane(frame.layout, s.aw.addr, bytes, closes_plane);
-    if (plane >= 0 && closes_plane) {
-      frame.plane_last_aw_cycle[plane] = cycle;
-    }
     // A burst that ends on a 4 KB boundary before the row end was split there
     bool page_end = (s.aw.addr + bytes) % kPageBytes == 0;
     if (frame.layout.disparity.contains(s.aw.addr, bytes, row, column)) {
+      if (closes_plane_at(frame.layout.disparity, row, column, bytes)) {
+        frame.plane_last_aw_cycle[0] = cycle;
+      }
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.disparity.row_bytes + column;
       if (position < frame.disparity_reached) {
         failures_.fail(cycle, format("AW: disparity write 0x%08x (row %u byte %u) is behind the raster position", s.aw.addr,
@@ -594,6 +597,9 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
       frame.disparity_page_splits += split;
       cover_.disparity_page_splits += split;
     } else if (frame.layout.confidence.contains(s.aw.addr, bytes, row, column)) {
+      if (closes_plane_at(frame.layout.confidence, row, column, bytes)) {
+        frame.plane_last_aw_cycle[1] = cycle;
+      }
       uint64_t position = static_cast<uint64_t>(row) * frame.layout.confidence.row_bytes + column;
       if (position < frame.confidence_reached) {
         failures_.fail(cycle, format("AW: confidence write 0x%08x (row %u byte %u) is behind the raster position",
