@@ -11,9 +11,12 @@ LBUF_SOURCES := \
 	rtl/tmk_cwgt.sv \
 	dv/unit/lbuf/tb_lbuf.sv
 
-# Named seeds: each runs the whole frame list with its own scenes and stalls
+# Named seeds: each runs the whole frame list, the stalls aimed at row and
+# frame ends, and the aborts and resets with a column held, with its own
+# scenes and stalls
 LBUF_SEED_FIRST := 1
 LBUF_SEED_SECOND := 2
+LBUF_SEED_THIRD := 3
 
-$(eval $(call tmk_unit,lbuf,tb_lbuf,$(LBUF_SOURCES),$(LBUF_SEED_FIRST) $(LBUF_SEED_SECOND),\
+$(eval $(call tmk_unit,lbuf,tb_lbuf,$(LBUF_SOURCES),$(LBUF_SEED_FIRST) $(LBUF_SEED_SECOND) $(LBUF_SEED_THIRD),\
 	--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -Wno-fatal -Wno-lint -Wno-style))
