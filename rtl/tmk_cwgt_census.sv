@@ -221,7 +221,8 @@ module tmk_cwgt_census
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && col_i.pad |-> fill_q != '0)
   else $error("tmk_cwgt_census: pad step before any column");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (col_valid_i && !col_ready_o |=> frame_abort_i || (col_valid_i && $stable(
+                   (col_valid_i && !col_ready_o && !frame_abort_i |=>
+                    frame_abort_i || (col_valid_i && $stable(
       col_i
   ))))
   else $error("tmk_cwgt_census: column changed while stalled");

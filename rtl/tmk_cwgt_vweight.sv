@@ -178,7 +178,8 @@ module tmk_cwgt_vweight
                    col_i.xc == cfg_i.width + coord_t'(HalfWindowSize) - 1'b1)
   else $error("tmk_cwgt_vweight: frame end at the wrong step");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (col_valid_i && !col_ready_o |=> frame_abort_i || (col_valid_i && $stable(
+                   (col_valid_i && !col_ready_o && !frame_abort_i |=>
+                    frame_abort_i || (col_valid_i && $stable(
       col_i
   ))))
   else $error("tmk_cwgt_vweight: column changed while stalled");

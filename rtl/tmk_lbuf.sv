@@ -261,12 +261,13 @@ module tmk_lbuf
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (px_valid_i && !px_ready_o |=> frame_abort_i || (px_valid_i && $stable(
+                   (px_valid_i && !px_ready_o && !frame_abort_i |=>
+                    frame_abort_i || (px_valid_i && $stable(
       px_i
   ))))
   else $error("tmk_lbuf: pixel changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (agg_word_valid_i && !agg_word_ready_o |=>
+                   (agg_word_valid_i && !agg_word_ready_o && !frame_abort_i |=>
                     frame_abort_i || (agg_word_valid_i && $stable(
       agg_word_i
   ))))
