@@ -82,19 +82,21 @@ ifeq ($(UNIT),tmk_top_glue_layout)
 export CORE_UTILIZATION = 20
 endif
 
-# tmk_lbuf is almost all macro area, so at the shared utilization most of its
-# core would be empty and its die would be the largest of all units. It takes
-# a utilization of its own, which still leaves room for the macro halos and
-# for the routing channels along the macro pins.
+# tmk_lbuf is almost all macro area. Its banks are placed by hand in columns
+# with a standard-cell channel on every pin edge (tmk_lbuf_macros.tcl), and the
+# die is sized to that floorplan: eight aggregation pairs and two census pairs
+# of columns with their channels across, four 166.6 um tiers of aggregation
+# banks with a 30 um band above and below.
 ifeq ($(UNIT),tmk_lbuf)
-export CORE_UTILIZATION = 60
-# The resizer buffers long nets along their route, which crosses the 166 um
-# tall ring macros, and the default legalizer reach of about 27 um left 37 such
-# buffers unplaced. They may move up to a macro's height to the nearest row.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {200 200}
+export DIE_AREA = 0 0 630 752
+export CORE_AREA = 1.08 1.08 628.92 750.92
+export MACRO_PLACEMENT_TCL = $(TMK_ROOT)/syn/pnr/tmk_lbuf_macros.tcl
 endif
 
+# A die given by its area takes no utilization
+ifeq ($(DIE_AREA),)
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
 # The incremental repair after global routing makes this flow version stop in
 # detailed routing (DRT-9419) after a far-missed clock, so it is skipped
