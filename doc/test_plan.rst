@@ -1827,7 +1827,10 @@ Formal proofs
 matter most, the read tracker at its shipping size and the line-buffer ring at
 two small ones, and on the mutant table rows that survive
 their tests. Every proof is unbounded. A proof that ends undecided or runs past
-its time limit fails the target.
+its time limit fails the target. The prove and cover targets of ``formal/rd``
+and ``formal/lbuf`` then print the engine, the result and, for a cover task, the
+step at which each cover was reached. ``tools/sby_result.py`` reads these from the status and log
+that sby wrote for that run, and the target fails if they cannot be read.
 
 .. list-table::
    :header-rows: 1

@@ -10,12 +10,12 @@ formal-lbuf: formal-lbuf-prove formal-lbuf-cover
 formal-lbuf-prove:
 	@mkdir -p build/formal
 	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_prove lbuf.sby prove
-	@echo "formal-lbuf-prove: unbounded proof (abc pdr) passed at 3x5 pixels on 4 banks"
+	@python3 tools/sby_result.py $@ prove build/formal/lbuf_prove "3x5 pixels on 4 banks, window reach 1"
 
 formal-lbuf-cover:
 	@mkdir -p build/formal
 	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_cover lbuf.sby cover
-	@echo "formal-lbuf-cover: every cover reached between steps 86 and 96 at full rate"
+	@python3 tools/sby_result.py $@ cover build/formal/lbuf_cover "3x5 pixels on 4 banks, window reach 1, words and steps at full rate"
 
 .PHONY: formal-lbuf-census formal-lbuf-census-prove formal-lbuf-census-cover
 formal-lbuf-census: formal-lbuf-census-prove formal-lbuf-census-cover
@@ -23,12 +23,12 @@ formal-lbuf-census: formal-lbuf-census-prove formal-lbuf-census-cover
 formal-lbuf-census-prove:
 	@mkdir -p build/formal
 	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_census_prove lbuf.sby census_prove
-	@echo "formal-lbuf-census-prove: unbounded proof (abc pdr) passed at 2x9 pixels on 8 banks"
+	@python3 tools/sby_result.py $@ prove build/formal/lbuf_census_prove "2x9 pixels on 8 banks, window reach 3"
 
 formal-lbuf-census-cover:
 	@mkdir -p build/formal
 	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_census_cover lbuf.sby census_cover
-	@echo "formal-lbuf-census-cover: every cover reached at step 76 at full rate on 8 banks"
+	@python3 tools/sby_result.py $@ cover build/formal/lbuf_census_cover "2x9 pixels on 8 banks, window reach 3, words and steps at full rate"
 
 # The harness checks and the ring assertions as concurrent SVA in Verilator,
 # at both sizes

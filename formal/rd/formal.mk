@@ -8,12 +8,12 @@ formal-rd: formal-rd-prove formal-rd-cover formal-rd-sim
 formal-rd-prove:
 	@mkdir -p build/formal
 	cd formal/rd && sby -f -d $(CURDIR)/build/formal/rd_prove rd.sby prove
-	@echo "formal-rd-prove: unbounded proof (2-induction) passed at 16 IDs"
+	@python3 tools/sby_result.py $@ prove build/formal/rd_prove "tmk_rd at the default 16 read IDs"
 
 formal-rd-cover:
 	@mkdir -p build/formal
 	cd formal/rd && sby -f -d $(CURDIR)/build/formal/rd_cover rd.sby cover
-	@echo "formal-rd-cover: every cover reached within 40 steps"
+	@python3 tools/sby_result.py $@ cover build/formal/rd_cover "tmk_rd at the default 16 read IDs"
 
 # The harness checks and the tmk_rd assertions as concurrent SVA in Verilator
 FORMAL_TESTS += formal-rd-sim
