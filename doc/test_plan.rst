@@ -1862,7 +1862,7 @@ that sby wrote for that run, and the target fails if they cannot be read.
        bank access a cycle, positions inside the frame) are proved too.
    * - ``formal-lbuf-cover``
      - the same, with words and steps at full rate
-     - smtbmc, steps 86 to 96
+     - smtbmc, steps 86 to 95
      - Two whole frames, a whole frame after a frame start that dropped words
        already in the ring, and a whole frame after an abort that did
    * - ``formal-lbuf-census-prove``
@@ -1873,7 +1873,7 @@ that sby wrote for that run, and the target fails if they cannot be read.
        ending within 72 cycles of its start
    * - ``formal-lbuf-census-cover``
      - the same, with words and steps at full rate
-     - smtbmc, steps 76 to 79
+     - smtbmc, steps 76 to 78
      - One whole frame, and a whole frame after a frame start or an abort that
        dropped words already in the ring
    * - ``formal-equiv-m010``, ``formal-equiv-m014``, ``formal-equiv-m022``,
