@@ -1558,9 +1558,9 @@ every burst.
 
 For example, the calibration frame on the RTL of this tree (16 levels, the
 median and the left-right check off, ``make test``, ``phantom_abort_sweep``)
-takes its last R beat 493 cycles after START, its first W beat at 884 and its
-last W beat at 1,411. The window then runs from 990 to 1,409, and ``tail:25``
-places 18 points. A change of the block's latency moves the window with it.
+takes its last R beat 493 cycles after START, its first W beat at 930 and its
+last W beat at 1,457. The window then runs from 990 to 1,455, and ``tail:25``
+places 20 points. A change of the block's latency moves the window with it.
 
 Every disturbed frame must keep to the calibrated timeline up to its point.
 Its last R beat and first W beat, where they come before the point, must fall

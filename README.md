@@ -116,9 +116,9 @@ frame at the reset settings shows the whole-frame rate with them on).
 |---|---|---|---|
 | Steady-state cycles per output pixel, 128 levels, identity mesh, 100-cycle latency, 25% ready stalls, read data reordered and interleaved across IDs (rows 16 to 63 of 1280x96) | 7.97 | 8.5 | `make test` (`path_throughput_identity`) |
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
-| Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,243 and 255 of 5,081 bursts, and 2,846 and 356 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
-| Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,701 cycles | none | `make test` (`path_throughput_identity`) |
-| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,403 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
+| Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,282 and 288 of 5,081 bursts, and 2,865 and 332 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
+| Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,702 cycles | none | `make test` (`path_throughput_identity`) |
+| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,374 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, accuracy scene set pooled, reset settings (`UNIQUENESS` 0x0010): valid non-occluded pixels more than one level off | 5.26% (slanted 0.42%, steps 0.46%, periodic 14.22%, flat 5.93%); double model 5.40% (0.45%, 0.50%, 14.49%, 6.16%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`) |
@@ -126,15 +126,15 @@ frame at the reset settings shows the whole-frame rate with them on).
 | Same scenes, strict rate (invalid or more than one level off) | 26.78% (2.04%, 1.88%, 78.63%, 24.71%); double model 26.91% (1.99%, 1.83%, 79.31%, 24.65%) | none | `make test` (`accuracy_320x240_d64`) |
 | The same three rates of the fixed-point model, equal to the block's on every pixel | 5.26%, 21.52%, 26.78%; double model 5.40%, 21.50%, 26.91% | as above | `make model-accuracy` |
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` |
-| Line and branch coverage per unit | 100% of lines and of branches in every unit (1,537 lines and 844 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
+| Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
-| Whole design after synthesis, shipping configuration | 1,441,762 cells in all and 536,767 distinct (each part module counted once, the sixteen lanes of each pass being one module), 455,912 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 1,502 s with two runs at a time beside a layout, a CI run and a full frame, peak 5.3 GB | none | `make synth` |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 271,729 endpoints failing | 0 | `make synth` |
+| Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
-| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 2 min 24 s and 3.27 GB, vvp 36 s and 0.97 GB | every control output known | `make netlist-x` |
-| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 1,278 s beside other runs, largest step 2.05 GB (Verilator on `tmk_sel`), runs 74 s and 264 s | pass | `make netlist-test` |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 41 s and 3.34 GB, vvp 25 s and 1.00 GB | every control output known | `make netlist-x` |
+| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 940 s beside a layout, largest step 2.05 GB (Verilator on `tmk_sel`), runs 10 s and 97 s | pass | `make netlist-test` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
@@ -210,9 +210,11 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 - The column-cyclic horizontal window loads 16 flops per lane and group instead of shifting 480, but the lane does not get smaller (24,918 cells against 24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
-- The census ring reads one column every two cycles at every level count, and at 32 levels or fewer `tmk_sel` and `tmk_post` pace the engine slightly slower than one pixel per period. Only 128 levels has a throughput target.
+- At 32 levels or fewer the engine runs slightly slower than one pixel per period. The census ring reads one column every two cycles at every level count and spends six cycles on the three pad steps of each row end, and `tmk_sel` and `tmk_post` also pace the engine there. Only 128 levels has a throughput target (design review, section "Line-buffer column registers").
 - Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, the check for outstanding reads at a normal frame end passes with a wide margin, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit. A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
 - The block raises no AXI request before START, so an AXI handshake in the first cycle after reset is only offered by the memory, while the APB access in that cycle is made in every test. The split into bursts is checked against the specification but not predicted, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - No mutant row has been drawn from `tmk_pkg` yet, so the colour distance is reached only by m043, and the weight lookup and the burst-length function by no row (test plan, section "Mutants").
 - `tmk_cwgt` copies the fields between its step structs one by one, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
+- The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves has no layout of its own, only their lanes, parts and output FIFOs have (about 7,200, 4,200 and 2,200 cells are left out, counted in a Yosys run that no make target repeats). The three units cannot be taken whole at a reduced size, because the package fixes their widths from the default configuration, so that logic would first need modules of its own (integration guide, section "Glue wrappers").
+- The accuracy limit of 6% is read as valid non-occluded pixels more than one level off, and pixels marked invalid are counted apart (21.52%) and together with them in the strict rate (26.78%), which has no limit. A reading that counted an invalid pixel as off would miss the limit (specification, section "Accuracy").
 - The layout wrappers in `syn/pnr` repeat a few constants of their units, and `make lint` only checks that they elaborate, not that the constants stay equal (integration guide, section "Glue wrappers").
