@@ -1759,9 +1759,9 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the two blocks where ordering and ownership
 matter most, the read tracker at its shipping size and the line-buffer ring at
-two small ones, and on the mutant table rows that survive
-their tests. Every proof is unbounded. A proof that ends undecided or runs past
-its time limit fails the target.
+two small ones, and eqy on the mutant table rows that survive their tests
+(one of them still as a SymbiYosys miter). Every proof is unbounded. A proof that ends undecided or runs past its time
+limit fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -1807,33 +1807,57 @@ its time limit fails the target.
      - smtbmc, steps 76 to 79
      - One whole frame, and a whole frame after a frame start or an abort that
        dropped words already in the ring
-   * - ``formal-equiv-m010``, ``formal-equiv-m014``, ``formal-equiv-m022``,
-       ``formal-equiv-m024``, ``formal-equiv-m050``
-     - ``tmk_mesh_column`` at the shipping configuration, ``tmk_post_lr`` at a
-       history and delay depth of 16 (the induction at 256 did not finish in 20
-       minutes) with no left result before the first frame start and equal
-       starting contents in the storage without reset, ``tmk_rd`` at the
-       shipping configuration, the left
-       ``tmk_tcache_tag`` at a 2 KB cache with the shipping 4 ways (the
-       induction at 16 KB did not finish in 20 minutes), and
-       ``tmk_mesh_fetch`` at the shipping configuration with the width held to
-       1280 until the first frame start
-     - smtbmc k-induction
-     - The mutant equals the original on every output from reset, where a
-       payload is compared only in the cycles its valid or push defines it.
-       The induction invariant states that every register of the two copies
-       agrees, and that a register without reset agrees once it has been loaded.
-   * - ``formal-equiv-m027``, ``formal-equiv-m040``, ``formal-equiv-m041``
-     - ``tmk_cwgt_census`` and ``tmk_hagg`` at the shipping configuration, and
-       ``tmk_hagg_lane`` at the two parameter sets that ``tmk_hagg`` uses
-       there (eight groups for the disparity lanes, one for the weight lane),
-       each copy starting with the same contents in its registers without
-       reset
-     - smtbmc bitwuzla 1-induction
+   * - ``formal-equiv-m022``, ``formal-equiv-m024``, ``formal-equiv-m027``,
+       ``formal-equiv-m040``, ``formal-equiv-m041``
+     - ``tmk_rd``, ``tmk_cwgt_census`` and ``tmk_hagg`` (its lanes as black
+       boxes) at the shipping configuration, the left ``tmk_tcache_tag`` at a
+       2 KB cache with the shipping 4 ways, and ``tmk_hagg_lane`` at the two
+       parameter sets that ``tmk_hagg`` uses there (eight groups for the
+       disparity lanes, one for the weight lane)
+     - eqy, sby smtbmc bitwuzla 1-induction on one partition (m022, m024,
+       m027, m040), sat temporal induction on each register stage (m041)
      - The mutant equals the original on every output in every cycle from
-       reset. The design is read with ``SYNTHESIS`` defined, as synthesis
-       reads it, so the assertion blocks are left out. The induction invariant
-       states that every register of the two copies agrees.
+       reset, where the beat payload of ``tmk_rd`` counts only under its
+       valid. m027, m040 and m041 read the same logic in both copies once
+       ``SYNTHESIS`` is defined, as synthesis reads it, so the assertion blocks
+       are left out.
+   * - ``formal-equiv-m010``, ``formal-equiv-m050``
+     - ``tmk_mesh_column`` and ``tmk_mesh_fetch`` (camera 0) at the shipping
+       configuration, with a column popped only while it is valid and the
+       width held to 1280 until the first frame start
+     - eqy, sby abc pdr on the partitions that read the changed register, sat
+       temporal induction on the other partitions of m010
+     - The mutant equals the original on every output from reset, where a
+       payload counts only in the cycles its valid defines it
+   * - ``formal-equiv-m014``
+     - ``tmk_post_lr`` at a history and delay depth of 16 (the induction at 256
+       did not finish in 20 minutes), with no left result before the first
+       frame start and equal starting contents in the storage without reset
+     - SymbiYosys miter, smtbmc k-induction
+     - The mutant equals the original on every output in every cycle from
+       reset. The invariant states that every register of the two copies
+       agrees, except ``x_q`` before the first frame start, while the delay
+       FIFO is empty.
+
+eqy matches the nets of the two copies by name and cuts both at the matched
+nets into partitions, each proved with its inputs shared. It reads the
+original with unknown initial values, so an output counts from reset, and a
+register without reset counts from its first write. When a mutant changes a
+reset value (m010, m014, m022, m050), we take the register and the nets
+computed from it out of the matching, so that the register sits inside every
+partition that reads it. Where the changed value hides behind an idle state
+(m010, m050), that partition needs an invariant that no depth of induction
+finds, because the block can stay idle for any number of cycles, and abc pdr
+finds it. The rules that tell both copies how they are used (a payload masked
+under its valid, an input held to its specified range, the 2 KB cache) sit in
+small wrappers in ``formal/equiv`` that both copies share. The mutated copy is
+written by ``formal/equiv/mutate.py`` from the row of the mutant table.
+
+m014 stays a miter. In eqy its invariant needs the control of the delay FIFO
+in one partition with ``x_q``, and abc pdr did not finish that partition in
+ten minutes at a depth of 16. The cache of m024 is kept at 2 KB to keep
+``make formal`` short. The same eqy proof passed once at the shipping 16 KB,
+outside ``make formal``, at about ten times the run time.
 
 Each word written into the ring carries its row, its column and an epoch bit
 that is a free input at each frame start. A location that was never written in

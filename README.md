@@ -95,8 +95,8 @@ memory over 4,096 bits.
 
 `make formal` runs the SymbiYosys proofs of the read tracker (`formal/rd`) and
 of the line-buffer ring (`formal/lbuf`), each with a Verilator run of the same
-checks as concurrent assertions, and the equivalence proofs of the mutants that
-survive their tests (`formal/equiv`). Every proof is unbounded (only the cover searches are bounded), and an
+checks as concurrent assertions, and the eqy equivalence proofs of the mutants
+that survive their tests (`formal/equiv`, one of them still a SymbiYosys miter). Every proof is unbounded (only the cover searches are bounded), and an
 undecided proof fails. `make coverage` rebuilds the harness with line and
 functional coverage, runs the list without the two throughput strips, fails
 below 90% of lines or branches in any unit and fails when a cover bin of
@@ -354,8 +354,9 @@ results. Later commits change only README.md.
   between clients (see the [test plan](doc/test_plan.rst), section "Formal
   proofs").
 - Of the 54 mutant rows, 40 are killed by their tests and eight are proved
-  equivalent (`make mutants`, `make formal`), m014 and m024 at a reduced size
-  because the induction at the shipping size did not finish in 20 minutes.
+  equivalent (`make mutants`, `make formal`), m014 at a reduced size because
+  the induction at the shipping size did not finish in 20 minutes, and m024 at
+  a reduced size to keep `make formal` short.
   The proofs of m027 and m040 show that the synthesized design is unchanged,
   not that the assertion their logic feeds still checks, and m041 is proved at
   the shipping parameters only. Six rows are removed because their lines are
