@@ -206,7 +206,7 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 - `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
 - The line-buffer ring is proved at two small sizes only, and the aggregation ring, wider frames and pixel periods above 2 are checked only in simulation. The read-tracker proof assumes that the clients and the memory keep the rules of the specification and of AXI4, and leaves out the arbitration order between clients (test plan, section "Formal proofs").
-- Of the 54 mutant rows, 40 are killed by their tests and eight are proved equivalent (`make mutants`, `make formal`). m014 and m024 are proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
+- Of the 54 mutant rows, 40 are killed by their tests and eight are proved equivalent (`make mutants`, `make formal`), seven by eqy and m014 by a SymbiYosys miter, because eqy did not prove its partition. m014 is proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, and m024 at a reduced size to keep `make formal` short. m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
 - The column-cyclic horizontal window loads 16 flops per lane and group instead of shifting 480, but the lane does not get smaller (24,918 cells against 24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
