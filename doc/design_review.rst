@@ -552,4 +552,8 @@ levels, and a timing margin that only a new layout can confirm.
        select can come from registers of its own, one per group of banks,
        loaded with the step row plus 17, which takes the adder and part of the
        select fan-out off the path.
-     - ``make pnr PNR_UNIT=tmk_lbuf``, not rerun for this change
+     - ``make pnr PNR_UNIT=tmk_lbuf`` on 56664ba with the hand floorplan of
+       8bcf001: +205.5 ps setup after placement, +90.2 ps setup at WC and
+       +20.0 ps hold at BC after the clock tree, on estimated wires. The run
+       was stopped in detailed routing (integration guide, section "Layout
+       runs").

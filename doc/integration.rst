@@ -424,8 +424,8 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - 248,733.1
      - 994,932.4
    * - Area after synthesis with the macros, um2
-     - 455,912
-     - 1,823,650
+     - 457,351
+     - 1,829,405
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
@@ -575,10 +575,10 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 4
      - 987,965.2 plus four times ``tmk_lbuf``
 
-The sum is not formed while ``tmk_lbuf`` has no passing layout. With the
-synthesized area of ``tmk_lbuf`` (234,730.8 um2) in place of its layout it
-would be 481,722 um2 for one instance, against 455,912 um2 for the whole design
-after ``make synth`` before buffering. The outlines of the 104 macros of
+The sum is not formed while ``tmk_lbuf`` has no passing layout. With the area
+that the flow's synthesis gives ``tmk_lbuf`` in its third attempt (236,109.5
+um2) in place of its layout it would be 483,101 um2 for one instance, against
+457,351 um2 for the whole design after ``make synth`` before buffering. The outlines of the 104 macros of
 ``tmk_lbuf`` alone take 231,769.0 um2. Like
 the layout rows, every term counts logic cells and macros without fill, tap
 and decap cells, so the sum is not a die area (most units were laid out at a
@@ -759,8 +759,8 @@ is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
 are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
 against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
 combinational paths from an input to an output of each unit and fails on a
-chain of them through more than one unit. It gives 1,441,762 cells (536,767
-distinct), 455,912 um2 before buffering and +967.8 ps of worst setup and
+chain of them through more than one unit. It gives 1,450,051 cells (545,056
+distinct), 457,351 um2 before buffering and +967.8 ps of worst setup and
 recovery slack, with no combinational path from an input to an output through
 more than one unit. ``make synth UNIT=<module>`` does the same for one unit.
 
@@ -799,9 +799,9 @@ the configuration maps to ``tmk_hagg_lane`` with one group. A lane of
 ``tmk_vagg`` takes its lane index as an input.
 
 The configuration gives every run a core utilization of 40% except two.
-``tmk_lbuf`` is 98% macro area, so it takes 60%, and its legalizer may move a
-cell up to 200 um (see `Layout runs`_). ``tmk_top_glue_layout`` takes 20% (see
-`Glue wrappers`_). ``tmk_post_write`` is so small that the flow's floorplan
+``tmk_lbuf`` is 98% macro area, and its die is sized to a floorplan in which
+its banks are placed by hand (``syn/pnr/tmk_lbuf_macros.tcl``, see `Layout
+runs`_). ``tmk_top_glue_layout`` takes 20% (see `Glue wrappers`_). ``tmk_post_write`` is so small that the flow's floorplan
 rounds its core up to 53% utilization.
 
 Glue wrappers
@@ -864,8 +864,9 @@ from the other units it passes.
 Layout runs
 -----------
 
-``tmk_lbuf`` has no passing layout after two attempts (``make pnr
-PNR_UNIT=tmk_lbuf`` on 6f751cb and on 39982b4). The flow's synthesis gives
+``tmk_lbuf`` has no passing layout after three attempts (``make pnr
+PNR_UNIT=tmk_lbuf`` on 6f751cb, on 39982b4 and on 56664ba with the floorplan of
+8bcf001). The flow's synthesis gives
 53,249 cells and its 104 macros (234,731 um2, almost all of it macro area),
 and the die at 60% is 631 um square. In the first attempt the resizer buffered
 long nets along routes that cross the 166 um tall macros of the aggregation
@@ -883,7 +884,32 @@ rotation select fans out across the whole macro array, so a register stage
 after the rotation, or a floorplan that keeps the rotation next to the banks,
 is needed, which is an RTL or floorplan change. ``make synth`` (on 5b34453),
 which has no placement and lets the path run on into ``tmk_cwgt`` instead of
-ending at a port budget, gives ``tmk_lbuf`` a worst slack of +1,539.0 ps.
+ending at a port budget, gave ``tmk_lbuf`` a worst slack of +1,539.0 ps.
+
+For the third attempt we made both changes. Each column of ``tmk_lbuf`` now
+leaves through a register after its bank selection (design document, section
+"Line-buffer columns"), which adds 2,591 flops, and the flow's synthesis gives
+61,369 cells and 236,110 um2. The macro placer no longer runs for this unit.
+``tmk_lbuf_macros.tcl`` stands the 64 aggregation banks in eight pairs of
+columns and the 40 census banks in two, each pair back to back with the right
+one mirrored, so that every pin edge faces a standard-cell channel of 20 um
+that runs the full height of the core. The aggregation banks sit in four tiers
+of 166.6 um, with a 30 um band above and below, and the die is 630 by 752 um
+(51% utilization). Nets between the banks and the rotation then run along the
+channels, and the resizer put only 112 buffers into 72 nets. Placement passed
+with a worst setup slack of +205.5 ps, and after the clock tree the run had
++90.2 ps of setup slack at WC and +20.0 ps of hold slack at BC, on estimated
+wires (the worst setup path now runs from the configuration input into the
+address of a bank). Global routing finished with no overflow (7% of the
+routing resources used). Detailed routing was left with 15,883 violations
+after its first iteration, which took 72 minutes at 21 GB with four threads,
+most of them on M2 (end-of-line keep-out, spacing and shorts between the cells
+in the channels), and had 14,035 at a tenth of its second iteration. It was
+stopped there, because the routing would not have finished in the time the
+run had, and the machine was needed for the other release runs. The cells
+along the channels may need more room (a lower placement density or wider
+channels) before the router can close. ``make synth`` on the registered
+columns gives ``tmk_lbuf`` a worst slack of +1,506.5 ps.
 
 ``tmk_post_median`` missed hold at BC by 7.2 ps on its first attempt and passed
 on its second, with the hold margin of the clock-tree repair. The first run of

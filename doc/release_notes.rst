@@ -11,9 +11,7 @@ through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
 release candidate, because one sign-off check is not met yet: the layout of
-``tmk_lbuf``. The column outputs of ``tmk_lbuf`` were registered after the
-runs below, and every result below except the proofs comes from the earlier
-RTL of that unit.
+``tmk_lbuf``.
 
 Tested configurations
 =====================
@@ -60,11 +58,12 @@ figure and the RTL of each layout run (section "Results").
    "Mutant table", "every run row killed or proved, at most 2 waived", "54 rows, 40
    killed, 8 proved, 0 waived, 6 removed with their lines", "``make mutants``"
    "Whole design with the RAM macros, slow corner at 2,500 ps, no placement", "no
-   negative slack, no combinational path through two units", "1,441,762 cells, 455,912
+   negative slack, no combinational path through two units", "1,450,051 cells, 457,351
    um2, +967.8 ps, 0 paths", "``make synth``"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
    setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
-   ``tmk_lbuf`` missed, −400.6 ps setup at WC after placement in both attempts",
+   ``tmk_lbuf`` missed in three attempts. The third met setup and hold after the
+   clock tree and was stopped in detailed routing at 15,883 violations",
    "``make pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
    output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``"
@@ -77,9 +76,10 @@ Known issues
 ============
 
 The README lists each known issue with its reason and the document section
-that gives its figures (section "Known issues"). ``tmk_lbuf`` has no passing layout after two attempts, because the rotation
-of its aggregation ring fans out across the macro array and misses setup, so
-the whole-block area is not formed. The glue of ``tmk_vagg``,
+that gives its figures (section "Known issues"). ``tmk_lbuf`` has no passing layout after three attempts, so the whole-block
+area is not formed. With its columns registered and its banks placed by hand,
+the third attempt met timing after the clock tree but did not finish detailed
+routing. The glue of ``tmk_vagg``,
 ``tmk_hagg`` and ``tmk_sel`` is laid out only in part, and the whole-design
 timing has no placement and no hold check. The netlist test has no X
 propagation or timing, and the netlist reset check leaves the aggregation lanes

@@ -104,11 +104,14 @@ Large inputs are rendered at run time by the harness.
 
 ## Results
 
-Every figure below was measured by the make target named in its row, on the
-RTL of this tree. The rows of `make test`, `make coverage`, `make formal` and
-`make mutants` come from the `.ci/run` of 99c7826 described below, and those of
-`make synth`, `make netlist-x`, `make netlist-test` and `make full-frame` from
-a clone of 5b34453, whose RTL is that of this tree. The two throughput strips
+Every figure below was measured by the make target named in its row. The rows
+of `make test`, `make coverage`, `make formal` and `make mutants` come from the
+`.ci/run` of 26520b0 described below, and those of `make synth`, `make
+netlist-x`, `make netlist-test` and `make full-frame` from a clone of f06ad54.
+Its RTL differs from this tree's only inside the assertion blocks of three
+files (43cfaf6), which synthesis does not read. The rows of `make model-tuning`
+and `make synth UNIT=<module>` come from earlier runs that were not repeated on
+this tree. The second kind compares two versions of a module by design. The two throughput strips
 run with the left-right check, the median and the uniqueness test off (the
 frame at the reset settings shows the whole-frame rate with them on).
 
@@ -128,7 +131,7 @@ frame at the reset settings shows the whole-frame rate with them on).
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
-| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent | every property proved | `make formal` |
+| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent (seven by eqy, one by a SymbiYosys miter) | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` |
@@ -140,11 +143,13 @@ frame at the reset settings shows the whole-frame rate with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` |
 
-`.ci/run` passed on a clean clone of 99c7826 with an empty HOME in 729 s, with
-the machine to itself. The stages ran side by side and passed at lint 101 s,
-elab 107 s, formal 283 s, test 644 s, mutants 708 s and coverage 729 s, with
-105 top-level tests in the list and 103 of them under coverage. Later commits
-change only README.md.
+`.ci/run` passed on a clean clone of 26520b0 with an empty HOME in 1,235 s,
+beside the detailed routing of the third `tmk_lbuf` layout, which held 16 to 21
+GB of the machine's 24 GB, so part of the run went to swap. The stages ran side
+by side and passed at lint 149 s, elab 154 s, formal 439 s, test 962 s,
+coverage 1,125 s and mutants 1,235 s, with 105 top-level tests in the list and
+103 of them under coverage. An earlier run on 99c7826 with the machine to
+itself took 729 s. Later commits change only documents.
 
 ### Layout
 
@@ -169,8 +174,9 @@ no layout.
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,024 | 7,509 | 40.6% | +854.0 | +9.5 | 0 | pass | 94281d2, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache` input and sample FIFOs (left cache, `tmk_tcache_fifo_layout`) | 19,914 | 2,897 | 40.5% | +894.7 | +45.1 | 0 | pass | 1ad3c99, unit RTL unchanged since |
-| `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb |
-| `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, unit RTL unchanged since |
+| `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
+| `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
+| `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
@@ -201,7 +207,7 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after two attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. Neither attempt got through detailed placement, and both reached a setup slack of −400.6 ps at WC after the placement repair, with estimated wires and no clock tree, on the path from `u_agg_ring.step_row_o` through the rotation of the 31 rows to the output port `agg_col_o`, whose rotation select fans out across the macro array. A register stage after the rotation, or a floorplan that keeps the rotation next to the banks, is needed. Every other unit and part passes (integration guide, section "Layout runs").
+- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The first two missed setup by 400.6 ps at WC after placement, on the path through the rotation of the aggregation ring to the port `agg_col_o`, and could not legalize the resizer's buffers over the macros. For the third, both columns were registered after their bank selection (56664ba) and the banks were placed by hand with a cell channel on every pin edge (8bcf001). It passed placement, the clock tree (setup +90.2 ps at WC, hold +20.0 ps at BC, on estimated wires) and global routing with no overflow, and was stopped in detailed routing after 80 minutes at 21 GB, with 15,883 violations after the first iteration (most of them on M2) and 14,035 at a tenth of the second. Every other unit and part passes (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` has no placement and no hold check, so it leaves out wire load, the routing between units and the clock tree across units. Its search for combinational paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, section "Timing without placement").
 - `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
