@@ -177,8 +177,8 @@ no layout.
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
-| `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, unit RTL unchanged since |
+| `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, RTL changed since only in an assertion (43cfaf6) |
+| `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_vagg_lane` | 39,431 | 5,751 | 41.4% | +200.6 | +37.5 | 0 | pass | b1975c0, unit RTL unchanged since |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
@@ -199,8 +199,9 @@ no layout.
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
 have the same source files in this tree, and that the SDC differs at most in
-the parameters of other units. The RTL column names the commit of the clone
-that ran the layout. The [integration guide](doc/integration.rst) gives the
+the parameters of other units. "RTL changed since only in an assertion" means
+that the change lies inside an assertion block, which neither synthesis nor the
+layout reads. The RTL column names the commit of the clone that ran the layout. The [integration guide](doc/integration.rst) gives the
 parts and utilizations (section "Synthesis and layout"), the glue wrappers
 ("Glue wrappers"), the attempts of `tmk_lbuf` and why the older rows stand
 ("Layout runs"), and the whole-block area sum ("Layout area").
