@@ -899,14 +899,14 @@ of 166.6 um, with a 30 um band above and below, and the die is 630 by 752 um
 channels, and the resizer put only 112 buffers into 72 nets. Placement passed
 with a worst setup slack of +205.5 ps, and after the clock tree the run had
 +90.2 ps of setup slack at WC and +20.0 ps of hold slack at BC, on estimated
-wires (the worst setup path now runs from the configuration input into the
-address of a bank). Global routing finished with no overflow (7% of the
+wires (the worst setup path now runs from the configuration input into one
+of the banks). Global routing finished with no overflow (7% of the
 routing resources used). Detailed routing was left with 15,883 violations
 after its first iteration, which took 72 minutes at 21 GB with four threads,
 most of them on M2 (end-of-line keep-out, spacing and shorts between the cells
-in the channels), and had 14,035 at a tenth of its second iteration. It was
-stopped there, because the routing would not have finished in the time the
-run had, and the machine was needed for the other release runs. The cells
+in the channels), and had 3,265 at 80% of its second iteration, after 2 hours
+27 minutes in all. It was stopped there, because the routing would not have
+finished in the time the run had. The cells
 along the channels may need more room (a lower placement density or wider
 channels) before the router can close. ``make synth`` on the registered
 columns gives ``tmk_lbuf`` a worst slack of +1,506.5 ps.

@@ -63,7 +63,7 @@ figure and the RTL of each layout run (section "Results").
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
    setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
    ``tmk_lbuf`` missed in three attempts. The third met setup and hold after the
-   clock tree and was stopped in detailed routing at 15,883 violations",
+   clock tree and was stopped in detailed routing with 3,265 violations left",
    "``make pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
    output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``"

@@ -176,7 +176,7 @@ no layout.
 | `tmk_tcache` input and sample FIFOs (left cache, `tmk_tcache_fifo_layout`) | 19,914 | 2,897 | 40.5% | +894.7 | +45.1 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
-| `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
+| `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration, 3,265 at 80% of the second | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
@@ -208,7 +208,7 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The first two missed setup by 400.6 ps at WC after placement, on the path through the rotation of the aggregation ring to the port `agg_col_o`, and could not legalize the resizer's buffers over the macros. For the third, both columns were registered after their bank selection (56664ba) and the banks were placed by hand with a cell channel on every pin edge (8bcf001). It passed placement, the clock tree (setup +90.2 ps at WC, hold +20.0 ps at BC, on estimated wires) and global routing with no overflow, and was stopped in detailed routing after 80 minutes at 21 GB, with 15,883 violations after the first iteration (most of them on M2) and 14,035 at a tenth of the second. Every other unit and part passes (integration guide, section "Layout runs").
+- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The first two missed setup by 400.6 ps at WC after placement, on the path through the rotation of the aggregation ring to the port `agg_col_o`, and could not legalize the resizer's buffers over the macros. For the third, both columns were registered after their bank selection (56664ba) and the banks were placed by hand with a cell channel on every pin edge (8bcf001). It passed placement, the clock tree (setup +90.2 ps at WC, hold +20.0 ps at BC, on estimated wires) and global routing with no overflow, and was stopped in detailed routing after 2 hours 27 minutes at up to 21 GB, with 15,883 violations after the first iteration (most of them on M2) and 3,265 at 80% of the second. Every other unit and part passes (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` has no placement and no hold check, so it leaves out wire load, the routing between units and the clock tree across units. Its search for combinational paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, section "Timing without placement").
 - `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
