@@ -400,6 +400,9 @@ packet, one in each ring's column, and a pixel still takes 8 cycles. At ``G``
 of 1 and 2 the aggregation ring would read a row in ``2W`` cycles, so the
 census ring sets the pace at ``2 + 6 / W`` cycles per pixel unless the front
 end is slower, for example 2.005 at ``W = 1280`` and 2.375 at ``W = 16``.
+``tmk_sel`` and ``tmk_post`` also hold the engine off now and then at these
+level counts, so the engine runs slightly slower than one pixel per period
+there.
 
 Known limits
 ============

@@ -546,7 +546,8 @@ levels, and a timing margin that only a new layout can confirm.
        gets about +650 ps. The registers add 2,591 flops with asynchronous
        reset and their load multiplexers, about 5,200 cells on the 53,353 of
        the last synthesis of ``tmk_lbuf``, near the 60,000 cells for which the
-       README gives 18 GB of layout memory.
+       integration guide gives 18 GB of layout memory (section "Synthesis and
+       layout").
      - none shown
      - None before a new layout. If the margin is too thin, the rotation
        select can come from registers of its own, one per group of banks,

@@ -106,7 +106,7 @@ At the throughput limit of 8.5 cycles per output pixel (section "Throughput
 and latency") a 1280 by 800 frame takes 8.7 M cycles, so 30 frames per second
 need at least 261 MHz, and at 400 MHz a frame takes 21.8 ms. One frame with
 radial meshes and random memory latency took 8.07 cycles a pixel, which is
-48.4 frames per second at 400 MHz (``make full-frame``).
+48.4 frames per second at 400 MHz (``make full-frame``, on f06ad54).
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The
@@ -702,7 +702,8 @@ worst group (``make model-tuning``). On the accuracy scene set the block gives
 ``accuracy_320x240_d64``). A larger ratio or a nonzero floor marks more pixels
 invalid and fewer wrong, and a smaller ratio the reverse. On the tuning set
 ratio 1 at floor 0 gave 5.76% bad and 16.58% invalid, and ratio 16 at floor 12
-gave 3.79% bad and 19.97% invalid. The sweeps are in the test plan.
+gave 3.79% bad and 19.97% invalid. The sweeps are in the test plan, section
+"Targets".
 ``REC_INVALID`` of each frame record counts the invalid pixels of the frame.
 
 After an error or an abort
@@ -762,14 +763,16 @@ combinational paths from an input to an output of each unit and fails on a
 chain of them through more than one unit. It gives 1,450,051 cells (545,056
 distinct), 457,351 um2 before buffering and +967.8 ps of worst setup and
 recovery slack, with no combinational path from an input to an output through
-more than one unit. ``make synth UNIT=<module>`` does the same for one unit.
+more than one unit. These figures come from a run on f06ad54, whose RTL differs
+from this tree's only inside assertion blocks, which synthesis does not read.
+``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC
 ``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then reads the flow's
 reports and fails the run unless every net is routed, the router reports no
 DRC violation and no setup or hold slack is negative at either corner. The
-whole block, about 1.44 million cells after synthesis, is far above what one
+whole block, about 1.45 million cells after synthesis, is far above what one
 layout run on our build machine holds (about 60,000 cells take 18 GB), so it
 is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
 ``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_tcache`` by their parts, each
@@ -810,7 +813,9 @@ Glue wrappers
 Logic outside the units, lanes and parts runs under layout wrappers in
 ``syn/pnr/`` that only instantiate modules of the RTL, with the parameters and
 types that their units give them. The logic written in ``tmk_vagg``,
-``tmk_hagg`` and ``tmk_sel`` themselves has no layout.
+``tmk_hagg`` and ``tmk_sel`` themselves has no layout. The three units cannot be
+laid out whole at a reduced size, because the package fixes their widths from
+the default configuration, so that logic would first need modules of its own.
 
 .. list-table::
    :header-rows: 1
@@ -822,7 +827,8 @@ types that their units give them. The logic written in ``tmk_vagg``,
      - The merge loop stage ``tmk_sel_best`` and the 16-entry left result FIFO
        of ``tmk_sel``
      - The input register of ``tmk_sel`` (484 flops), the candidate masks, the
-       left credit count and the gating of the output valids
+       left credit count and the gating of the output valids (about 2,200
+       cells)
    * - ``tmk_top_glue_layout``
      - The three read request skids and the column packet skid of ``tmk_top``
      - Nothing but wires, the frame flush and two line-count strobes
@@ -835,8 +841,8 @@ types that their units give them. The logic written in ``tmk_vagg``,
      - The input register, the window slot counters, the weight ordering and
        the stage registers (4,201 cells and 546 flops)
 
-The cell and flop counts of what the two pass wrappers leave out come from a
-Yosys run that kept the FIFOs as modules, which no make target repeats. The
+The cell and flop counts of what the wrappers leave out come from a Yosys run
+that kept the FIFOs as modules, which no make target repeats. The
 3,730 pins of ``tmk_top_glue_layout`` would not fit the die edge at the shared
 utilization, so it takes 20%.
 

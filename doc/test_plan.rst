@@ -127,6 +127,13 @@ runs alone.
        ``dv/mutants/table.tsv`` to a copy of the tree and runs the row's test,
        which must fail (see `Mutants`_)
 
+``make lint`` waives unused signals, unused package parameters, the reset that
+assertions read in ``disable iff``, the unused and undriven ports of the macro
+stubs that the synthesis build reads and their sharing of one file, and
+identity casts in parameterized code. Each waiver sits in
+``rtl/lint_waivers.vlt``, in ``rtl/lint_slang.f`` or at its line in the RTL,
+with its reason beside it.
+
 An earlier ``.ci/run`` on ec76600, whose RTL and tests are those of 99c7826,
 took 2,559 s beside a layout run, ``make synth``, a full frame and a netlist
 build, and gave the same results as the run on 99c7826 that the README
@@ -303,7 +310,10 @@ mode, and the interval runs from the W handshake of the beat that carries
 disparity pixel (0, 16) to that of the beat carrying (1279, 63), divided by
 48 x 1280. The test prints the figure, the whole-frame figure (``REC_CYCLES``
 over W x H) and the latency from the START write to the first W handshake, and
-fails above the limit.
+fails above the limit. Both strips are tests of the basic path, so the
+left-right check, the median and the uniqueness test are off in them. At the
+reset settings the rate is measured only over the whole frame of ``make
+full-frame``.
 
 Accuracy is measured as the specification's section "Accuracy" defines it, on
 the accuracy scene set below, with every register at its reset value. The
@@ -1616,6 +1626,11 @@ plane: INT_STATUS 0x1, REC_ACK 0x1, STATUS 0x08 and irq_o 1`` (and the same
 for the disparity plane), which shows that the watch reports an end that comes
 before a B response it counts as open.
 
+Both planes take their last pixel in the same cycle, and every earlier burst
+must be answered before the frame can end, so an end after either plane's last
+burst and an end after both can differ by a few cycles at most. That is argued,
+not proved.
+
 Random draws
 ============
 
@@ -2048,7 +2063,8 @@ holds for the split of node rows and output rows into bursts beyond the 4 KB
 rule.
 
 In the back-to-back tests of the list the next frame's first request comes
-after the interrupt of the frame before (each of them prints the margin). Only
+after the interrupt of the frame before (each of them prints the margin, and in
+``make test`` it was 5 cycles in every one). Only
 ``counters_b2b_page_vary``, which closes each frame's count 200 cycles after
 the interrupt, makes the memory model move the port to the next frame before
 the close.
