@@ -22,16 +22,16 @@ the fixed-point reference model. The tests cover frames of 16 by 16 to 1280 by
 96 and 16 by 800 (one 1280 by 800 frame outside CI) at every multiple of 16
 levels from 16 to 128, identity, radial, shifted and outside meshes, and memory
 with random latency of 1 to 160 cycles, READY drops and read data reordered and
-interleaved across IDs. They also cover random census patterns and weight
-tables, uniqueness ratios and margin floors of 0 to 255, back-to-back frames,
-aborts, AXI errors and resets in mid-frame. The test plan lists every test
-(section "Tests").
+interleaved across IDs, as well as random census patterns and weight tables,
+uniqueness ratios and margin floors of 0 to 255, back-to-back frames, aborts,
+AXI errors and resets in mid-frame (test plan, section "Tests").
 
 Results
 =======
 
 The limits are the specification's. The README gives the conditions of each
-figure and the RTL of each layout run (section "Results").
+figure and the RTL of each layout run (section "Results"). Rows marked f06ad54
+were measured on that tree, whose RTL differs only inside assertions.
 
 .. csv-table::
    :header: "Figure", "Limit", "Result", "Measured by"
@@ -48,46 +48,73 @@ figure and the RTL of each layout run (section "Results").
    reset settings", "6%", "5.26%", "``make test`` (``accuracy_320x240_d64``)"
    "Bad rate and invalid share above the double model's (5.40% and 21.50%)", "1 point
    each", "-0.14 and +0.02 points", "``make test`` (``accuracy_320x240_d64``)"
-   "One 1280 by 800 frame at 128 levels, reset settings, radial meshes, random memory",
-   "0 differing pixels, 30 frames per second at 400 MHz", "0 of 1,024,000, 8.07 cycles a
-   pixel, 48.4 frames per second", "``make full-frame``"
+   "One 1280 by 800 frame at 128 levels, reset settings, radial meshes, random
+   memory", "0 differing pixels, 30 frames per second at 400 MHz", "0 of 1,024,000,
+   8.07 cycles a pixel, 48.4 frames per second", "``make full-frame`` (f06ad54)"
    "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
    "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at
-   two small sizes, eight mutants equivalent, all unbounded", "``make formal``"
+   two small sizes, eight mutants equivalent (two at reduced sizes), all
+   unbounded", "``make formal``"
    "Mutant table", "every run row killed or proved, at most 2 waived", "54 rows, 40
-   killed, 8 proved, 0 waived, 6 removed with their lines", "``make mutants``"
+   killed, 8 proved, 0 waived, 6 removed with their lines", "``make mutants``,
+   ``make formal``"
    "Whole design with the RAM macros, slow corner at 2,500 ps, no placement", "no
    negative slack, no combinational path through two units", "1,450,051 cells, 457,351
-   um2, +967.8 ps, 0 paths", "``make synth``"
+   um2, +967.8 ps, 0 paths", "``make synth`` (f06ad54)"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
    setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
    ``tmk_lbuf`` missed in three attempts. The third met setup and hold after the
-   clock tree and was stopped in detailed routing with 3,265 violations left",
-   "``make pnr PNR_UNIT=<unit>``"
+   clock tree and was stopped in detailed routing with 3,265 violations left", "``make
+   pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
-   output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``"
+   output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``
+   (f06ad54)"
    "Synthesized netlist in one top-level test", "pass", "``path_16x16_d16`` and
-   ``full_radial_random_census`` pass", "``make netlist-test``"
+   ``full_radial_random_census`` pass", "``make netlist-test`` (f06ad54)"
    "Lint and elaboration", "no warning without a written reason, no latch, loop,
    undriven or multiply driven net", "pass", "``make lint``, ``make elab``"
 
 Known issues
 ============
 
-The README lists each known issue with its reason and the document section
-that gives its figures (section "Known issues"). ``tmk_lbuf`` has no passing layout after three attempts, so the whole-block
-area is not formed. With its columns registered and its banks placed by hand,
-the third attempt met timing after the clock tree but did not finish detailed
-routing. The glue of ``tmk_vagg``,
-``tmk_hagg`` and ``tmk_sel`` is laid out only in part, and the whole-design
-timing has no placement and no hold check. The netlist test has no X
-propagation or timing, and the netlist reset check leaves the aggregation lanes
-unknown. A frame start relies on an empty read path, which is checked but not
-proved. The line-buffer ring is proved at small sizes only, two mutant
-equivalences are proved at a reduced size and two others show only that the
-synthesized logic is unchanged, and nine coverage points are excluded with
-reasons. Some harness checks are weaker than they look, among them a fault in
-the frame end of the write manager that no test catches, and the line fetches
-of the tile caches are compared with the port and held to a floor but not
-predicted, because the specification leaves the cache geometry open.
+The README cites where each is described (section "Known issues").
+
+* ``tmk_lbuf`` misses the layout check after three attempts, so the
+  whole-block area is not formed.
+* The logic of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes
+  and parts has no layout, because it has no module of its own.
+* The passing layouts ran on earlier trees and stand for this one by argument.
+* The whole-design timing has no placement or hold check, because the block
+  exceeds one layout run.
+* The netlist test has no X propagation or timing, and the netlist reset check
+  leaves the aggregation lanes unknown to fit in memory.
+* A frame start relies on an empty read path, which is checked but not proved.
+* The line-buffer ring is proved at small sizes only, because larger ones did
+  not converge, the cover searches are bounded, and the read-tracker proof
+  rests on assumptions.
+* Five mutant equivalences hold only at a reduced size, for synthesis or at
+  the shipping parameters, and m065 is killed only by an assertion.
+* No mutant row has been drawn from the functions of ``tmk_pkg`` yet.
+* Coverage excludes nine points with reasons and leaves out the throughput
+  strips to save time.
+* Lint waives six warning rules, each with its reason.
+* The throughput strips run as basic-path tests, with the left-right check,
+  the median and the uniqueness test off.
+* At 32 levels or fewer, where no target applies, the engine runs slightly
+  slower than one pixel per period.
+* Tile-cache line fetches are not predicted, because the specification leaves
+  the cache geometry open, and early frame handovers and same-cycle sequencer
+  requests are aimed at only by one test and a unit testbench.
+* Some harness checks are weaker than they look, and a fault that ends a frame
+  after either plane's last burst was caught by no test.
+* The AXI handshake in the first cycle after reset is only offered by the
+  memory, because the block raises nothing before START.
+* The column-cyclic horizontal window leaves its lane no smaller, and its
+  power saving was not measured.
+* ``tmk_cwgt``, ``tmk_post_write`` and ``tmk_tcache`` rely on rules that only
+  lint, an assertion or elaboration enforces, and ``tmk_cwgt_hweight`` has no
+  valid of its own.
+* The layout wrappers repeat unit constants that no check keeps equal.
+* The 6% accuracy limit counts only valid pixels, as the specification defines
+  it, and a count with invalid pixels would miss it.

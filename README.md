@@ -23,7 +23,7 @@ release candidate, because one sign-off check is not met yet: the layout of
                                    samples |            v            v           |
                                            +--> tmk_tcache L    tmk_tcache R     |
                                                        \            /            |
-                                                        tmk_remap               |
+                                                        tmk_remap                |
                                                            | rectified pixels    |
                               census ring  tmk_lbuf  aggregation ring            |
                                         \     ^  |                               |
@@ -109,11 +109,14 @@ of `make test`, `make coverage`, `make formal` and `make mutants` come from the
 `.ci/run` of 26520b0 described below, and those of `make synth`, `make
 netlist-x`, `make netlist-test` and `make full-frame` from a clone of f06ad54.
 Its RTL differs from this tree's only inside the assertion blocks of three
-files (43cfaf6), which synthesis does not read. The rows of `make model-tuning`
-and `make synth UNIT=<module>` come from earlier runs that were not repeated on
-this tree. The second kind compares two versions of a module by design. The two throughput strips
-run with the left-right check, the median and the uniqueness test off (the
-frame at the reset settings shows the whole-frame rate with them on).
+files (43cfaf6), which synthesis does not read. The rows of `make
+model-accuracy`, `make model-tuning` and `make synth UNIT=<module>` come from
+earlier runs that were not repeated on this tree. The reference model and its
+targets have not changed since the first two ran, and the third kind compares
+two versions of a module by design. The Target column names the tree of every
+row that was not measured on this one. The two throughput strips run with the
+left-right check, the median and the uniqueness test off (the frame at the
+reset settings shows the whole-frame rate with them on).
 
 | Figure | Result | Limit | Target |
 |---|---|---|---|
@@ -121,27 +124,27 @@ frame at the reset settings shows the whole-frame rate with them on).
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
 | Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,282 and 288 of 5,081 bursts, and 2,865 and 332 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
 | Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,702 cycles | none | `make test` (`path_throughput_identity`) |
-| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,374 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
+| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,374 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` (f06ad54) |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, accuracy scene set pooled, reset settings (`UNIQUENESS` 0x0010): valid non-occluded pixels more than one level off | 5.26% (slanted 0.42%, steps 0.46%, periodic 14.22%, flat 5.93%); double model 5.40% (0.45%, 0.50%, 14.49%, 6.16%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`) |
 | Same scenes, non-occluded pixels marked invalid | 21.52% (1.62%, 1.43%, 64.41%, 18.79%); double model 21.50% (1.53%, 1.33%, 64.81%, 18.49%) | double model + 1 point | `make test` (`accuracy_320x240_d64`) |
 | Same scenes, strict rate (invalid or more than one level off) | 26.78% (2.04%, 1.88%, 78.63%, 24.71%); double model 26.91% (1.99%, 1.83%, 79.31%, 24.65%) | none | `make test` (`accuracy_320x240_d64`) |
-| The same three rates of the fixed-point model, equal to the block's on every pixel | 5.26%, 21.52%, 26.78%; double model 5.40%, 21.50%, 26.91% | as above | `make model-accuracy` |
-| Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` |
+| The same three rates of the fixed-point model, equal to the block's on every pixel | 5.26%, 21.52%, 26.78%; double model 5.40%, 21.50%, 26.91% | as above | `make model-accuracy` (earlier tree) |
+| Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` (earlier tree) |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
-| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent (seven by eqy, one by a SymbiYosys miter) | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
-| Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` |
-| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
-| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 41 s and 3.34 GB, vvp 25 s and 1.00 GB | every control output known | `make netlist-x` |
-| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 940 s beside a layout, largest step 2.05 GB (Verilator on `tmk_sel`), runs 10 s and 97 s | pass | `make netlist-test` |
-| `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` |
-| `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` |
-| `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` |
-| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` |
+| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent (seven by eqy, one by a SymbiYosys miter, two of them at reduced sizes) | every property proved | `make formal` |
+| Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
+| Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` (f06ad54) |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` (f06ad54) |
+| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (f06ad54) |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 41 s and 3.34 GB, vvp 25 s and 1.00 GB | every control output known | `make netlist-x` (f06ad54) |
+| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 940 s beside a layout, largest step 2.05 GB (Verilator on `tmk_sel`), runs 10 s and 97 s | pass | `make netlist-test` (f06ad54) |
+| `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
+| `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
+| `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
+| Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
 `.ci/run` passed on a clean clone of 26520b0 with an empty HOME in 1,235 s,
 beside the detailed routing of the third `tmk_lbuf` layout, which held 16 to 21
@@ -153,7 +156,7 @@ itself took 729 s. Later commits change only documents.
 
 ### Layout
 
-The whole block, about 1.44 million cells after synthesis, is far above what
+The whole block, about 1.45 million cells after synthesis, is far above what
 one layout run holds, so it is laid out unit by unit from one configuration and
 one SDC (`syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, 2,500 ps), by lane
 for `tmk_vagg` and `tmk_hagg` and by part for `tmk_sel`, `tmk_cwgt`, `tmk_post`
@@ -198,30 +201,36 @@ no layout.
 | `tmk_hagg_glue_layout` (output FIFO of `tmk_hagg`) | 17,311 | 2,564 | 41.8% | +1,087.3 | +32.9 | 0 | pass | cda8230, unit RTL unchanged since |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
-have the same source files in this tree, and that the SDC differs at most in
-the parameters of other units. "RTL changed since only in an assertion" means
-that the change lies inside an assertion block, which neither synthesis nor the
-layout reads. The RTL column names the commit of the clone that ran the layout. The [integration guide](doc/integration.rst) gives the
-parts and utilizations (section "Synthesis and layout"), the glue wrappers
-("Glue wrappers"), the attempts of `tmk_lbuf` and why the older rows stand
-("Layout runs"), and the whole-block area sum ("Layout area").
+have the same source files in this tree apart from the package, that the SDC is
+the same, and that the flow configuration differs at most in the settings of
+other units and in the hold margin. "RTL changed since only in an assertion"
+means that the change lies inside an assertion block, which neither synthesis
+nor the layout reads. The RTL column names the commit of the clone that ran the
+layout. The [integration guide](doc/integration.rst) gives the parts and
+utilizations (section "Synthesis and layout"), the glue wrappers ("Glue
+wrappers"), the attempts of `tmk_lbuf` and why the older rows stand, with the
+changes of the package and of the hold margin ("Layout runs"), and the
+whole-block area sum ("Layout area").
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The first two missed setup by 400.6 ps at WC after placement, on the path through the rotation of the aggregation ring to the port `agg_col_o`, and could not legalize the resizer's buffers over the macros. For the third, both columns were registered after their bank selection (56664ba) and the banks were placed by hand with a cell channel on every pin edge (8bcf001). It passed placement, the clock tree (setup +90.2 ps at WC, hold +20.0 ps at BC, on estimated wires) and global routing with no overflow, and was stopped in detailed routing after 2 hours 27 minutes at up to 21 GB, with 15,883 violations after the first iteration (most of them on M2) and 3,265 at 80% of the second. Every other unit and part passes (integration guide, section "Layout runs").
-- The whole-design timing of `make synth` has no placement and no hold check, so it leaves out wire load, the routing between units and the clock tree across units. Its search for combinational paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, section "Timing without placement").
-- `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
-- A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
-- The line-buffer ring is proved at two small sizes only, and the aggregation ring, wider frames and pixel periods above 2 are checked only in simulation. The read-tracker proof assumes that the clients and the memory keep the rules of the specification and of AXI4, and leaves out the arbitration order between clients (test plan, section "Formal proofs").
-- Of the 54 mutant rows, 40 are killed by their tests and eight are proved equivalent (`make mutants`, `make formal`), seven by eqy and m014 by a SymbiYosys miter, because eqy did not prove its partition. m014 is proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, and m024 at a reduced size to keep `make formal` short. m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
-- The column-cyclic horizontal window loads 16 flops per lane and group instead of shifting 480, but the lane does not get smaller (24,918 cells against 24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
+- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The third attempt, with registered columns and banks placed by hand, met setup and hold after the clock tree and was stopped in detailed routing with 3,265 violations left (integration guide, section "Layout runs").
+- The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves (about 7,200, 4,200 and 2,200 cells) has no layout, because it has no module of its own and the package, which fixes their widths from the default configuration, keeps the units from being laid out whole at a reduced size (integration guide, section "Glue wrappers").
+- Every passing layout ran on an earlier tree and stands for this one by argument, not by a new run, because the source files of its unit are unchanged or differ only inside assertions. Two tile-cache parts also rest on an equivalence run that no make target repeats, and the package has gained fields since some of the runs (integration guide, section "Layout runs").
+- The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
+- `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
+- A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
+- The line-buffer ring is proved only at two small sizes, because the census-size proof did not converge at three columns in an hour, so the aggregation ring is checked only in simulation. The cover searches are bounded, and the read-tracker proof assumes that the clients and the memory keep their rules and leaves out the arbitration order between clients (test plan, section "Formal proofs").
+- Of the eight mutants proved equivalent, m014 and m024 are proved at reduced sizes, because the shipping size did not finish or would slow `make formal`, m027 and m040 only for the synthesized design, because only assertions read their logic, and m041 only at the shipping parameters. m065 is killed only by an assertion of `tmk_hagg` (test plan, sections "Formal proofs" and "Mutants").
+- No mutant row has been drawn from `tmk_pkg` since its functions became candidates, so the weight lookup and the burst-length function are reached by no row and the colour distance only by m043 (test plan, section "Mutants").
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
-- `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
-- At 32 levels or fewer the engine runs slightly slower than one pixel per period. The census ring reads one column every two cycles at every level count and spends six cycles on the three pad steps of each row end, and `tmk_sel` and `tmk_post` also pace the engine there. Only 128 levels has a throughput target (design review, section "Line-buffer column registers").
-- Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, the check for outstanding reads at a normal frame end passes with a wide margin, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit. A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
-- The block raises no AXI request before START, so an AXI handshake in the first cycle after reset is only offered by the memory, while the APB access in that cycle is made in every test. The split into bursts is checked against the specification but not predicted, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
-- No mutant row has been drawn from `tmk_pkg` yet, so the colour distance is reached only by m043, and the weight lookup and the burst-length function by no row (test plan, section "Mutants").
-- `tmk_cwgt` copies the fields between its step structs one by one, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
-- The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves has no layout of its own, only their lanes, parts and output FIFOs have (about 7,200, 4,200 and 2,200 cells are left out, counted in a Yosys run that no make target repeats). The three units cannot be taken whole at a reduced size, because the package fixes their widths from the default configuration, so that logic would first need modules of its own (integration guide, section "Glue wrappers").
-- The accuracy limit of 6% is read as valid non-occluded pixels more than one level off, and pixels marked invalid are counted apart (21.52%) and together with them in the strict rate (26.78%), which has no limit. A reading that counted an invalid pixel as off would miss the limit (specification, section "Accuracy").
+- `make lint` waives unused signals and parameters, the reset read by assertions, the ports of the macro stubs and identity casts in parameterized code, each waiver with its reason beside it (test plan, section "CI and sign-off targets").
+- The two throughput strips run with the left-right check, the median and the uniqueness test off, as every basic-path test does, so the rate at the reset settings is measured only over a whole frame by `make full-frame` (test plan, section "Targets").
+- At 32 levels or fewer the engine runs slightly slower than one pixel per period, because the census ring reads a column every two cycles with two-cycle pad steps and `tmk_sel` and `tmk_post` also pace it there. Only 128 levels has a throughput target (design document, section "Pixel period", and design review, section "Line-buffer column registers").
+- `REC_MISS_LEFT` and `REC_MISS_RIGHT` are held to a floor but not predicted, because the specification leaves the tile-cache geometry open. Only `counters_b2b_page_vary` delays the memory model's close of a frame past the next frame's first request, which elsewhere comes 5 cycles after the interrupt that closes it, and requests that meet in one cycle of the sequencer run only in `unit-regs` with stubs, because the harness cannot see the cycle a frame ends (test plan, section "Not covered").
+- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, few tests bring a request to its stop limit, and a planted fault that ends the frame after either plane's last burst was caught by no test, while the claim that the two ends differ by a few cycles at most is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
+- The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
+- The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
+- `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
 - The layout wrappers in `syn/pnr` repeat a few constants of their units, and `make lint` only checks that they elaborate, not that the constants stay equal (integration guide, section "Glue wrappers").
+- The 6% accuracy limit counts only valid non-occluded pixels more than one level off, as the specification defines it (section "Accuracy"). A reading that also counted invalid pixels would miss it, at a strict rate of 26.78% (`make test`, `accuracy_320x240_d64`).
