@@ -9,7 +9,7 @@
 # control in one partition with x_q, where k-induction cannot prove it (the
 # FIFO may stall for any number of cycles) and abc pdr did not finish in ten
 # minutes at a depth of 16, while the miter states the invariant itself.
-EQUIV_ROWS := m010 m014 m022 m024 m027 m040 m041 m050
+EQUIV_ROWS := m010 m014 m022 m024 m027 m040 m041 m050 m069
 EQUIV_MITER_ROWS := m014
 EQUIV_RUNS_m041 := m041 m041_weight
 FORMAL_TESTS += $(addprefix formal-equiv-,$(EQUIV_ROWS))
