@@ -54,9 +54,9 @@ figure and the RTL of each layout run (section "Results").
    "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
    "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at
-   two small sizes, eight mutants equivalent, all unbounded", "``make formal``"
-   "Mutant table", "every run row killed or proved, at most 2 waived", "54 rows, 40
-   killed, 8 proved, 0 waived, 6 removed with their lines", "``make mutants``"
+   two small sizes, nine mutants equivalent, all unbounded", "``make formal``"
+   "Mutant table", "every run row killed or proved, at most 2 waived", "58 rows, 43
+   killed, 9 proved, 0 waived, 6 removed with their lines", "``make mutants``"
    "Whole design with the RAM macros, slow corner at 2,500 ps, no placement", "no
    negative slack, no combinational path through two units", "1,450,051 cells, 457,351
    um2, +967.8 ps, 0 paths", "``make synth``"

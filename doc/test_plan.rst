@@ -1908,6 +1908,13 @@ that run, and the target fails if they cannot be read.
        reset. The invariant states that every register of the two copies
        agrees, except ``x_q`` before the first frame start, while the delay
        FIFO is empty.
+   * - ``formal-equiv-m069``
+     - ``tmk_burst_beats`` of ``tmk_pkg`` alone, on free inputs
+       (``formal/equiv/tmk_burst_beats_env.sv``)
+     - eqy, sat on one combinational partition
+     - The mutant returns the original's burst length for every page beat and
+       every count of beats left, so ``tmk_post_plane`` and
+       ``tmk_mesh_fetch``, which call it, are unchanged.
 
 eqy matches the nets of the two copies by name and cuts both at the matched
 nets into partitions, each proved with its inputs shared. It reads the
@@ -1961,12 +1968,15 @@ Mutants
 =======
 
 ``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
-the tree and runs the row's test, which must fail. Of the 54 rows, 40 are
-killed by their tests. Eight survive their tests and are proved equivalent by
+the tree and runs the row's test, which must fail. Of the 58 rows, 43 are
+killed by their tests. Nine survive their tests and are proved equivalent by
 the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
-is valid), m014, m022, m024, m027, m040, m041 and m050. m014 holds only under
-the frame contract, because a left result offered before any frame start,
-which the block never produces, tells it apart. No row is waived.
+is valid), m014, m022, m024, m027, m040, m041, m050 and m069. m014 holds only
+under the frame contract, because a left result offered before any frame
+start, which the block never produces, tells it apart. No row is waived. The
+results of m001 to m068 come from the CI run that the README reports. m069 to
+m072 were drawn later and run on their own, one row at a time, with
+``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``.
 
 Three of these proofs say less than the others. m027 and m040 change logic
 that only the assertions read (the row-length counter of ``tmk_cwgt_census``
@@ -1990,15 +2000,67 @@ only if it does not build or its line is gone. ``tmk_regs`` has five rows,
 ``tmk_hagg``, is killed only by the configuration assertion of ``tmk_hagg``,
 not by a comparison of ``unit-agg``.
 
+Package functions
+-----------------
+
 ``tools/mutants_draw.py`` offers the function bodies of ``tmk_pkg``, each under
 the unit whose test runs its rows. The colour and weight functions go with
 ``tmk_cwgt`` (``unit-lbuf``), and ``tmk_burst_beats`` goes with ``tmk_post``
-(``unit-post``), although ``tmk_mesh`` calls it too. No row has been drawn from
-the package since, so the colour distance is reached only by m043, which
-followed its line when the function moved into the package, and the weight
-lookup and the burst-length function by no row. Because the package lines are
-now candidates, a draw without ``--files`` picks other lines for a given seed
-than it did before. The rows in the table do not change.
+(``unit-post``), although ``tmk_mesh`` calls it too. The package offers six
+lines, three of them control, and m069 to m072 were drawn from them with
+``--files rtl/tmk_pkg.sv --count 4 --seed 69``, two of each kind. The time is
+the wall time of the row alone on a machine shared with a layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Function and fault
+     - Test
+     - Result
+     - Time
+   * - m069
+     - ``tmk_burst_beats``, row limit ``<`` widened to ``<=``
+     - ``unit-post``
+     - survives, proved equivalent by ``formal-equiv-m069``
+     - 28 s
+   * - m070
+     - ``tmk_weight_code``, table-end test forced false, so every weight is 0
+     - ``unit-lbuf``
+     - killed (MISMATCH of ``tb_lbuf`` on the first column packet)
+     - 116 s
+   * - m071
+     - ``tmk_burst_beats``, ``256 - page_beat`` turned into ``256 + page_beat``,
+       so no burst stops at a 4 KB boundary
+     - ``unit-post``
+     - killed (4 KB assertion of ``tmk_post_plane``)
+     - 25 s
+   * - m072
+     - ``tmk_absolute_difference``, ``a - b`` turned into ``a + b``
+     - ``unit-lbuf``
+     - killed (MISMATCH of ``tb_lbuf`` on the first column packet)
+     - 113 s
+
+m069 changes the outcome of the comparison only at exactly 16 beats left,
+where both copies return 16, so no test can kill it. Its proof takes the function on
+free inputs instead of one caller, which covers ``tmk_post_plane`` and
+``tmk_mesh_fetch`` at once. m071 is stopped by the assertion in the design
+before the testbench sees the AW. In a run by hand of the same build with
+``+verilator+noassert``, the AW check of ``tb_post`` stopped it two cycles
+later.
+
+The colour distance is now reached by m043 and m072, the weight lookup by m070
+and the burst-length function by m069 and m071. Two package lines have no row,
+the 4 KB comparison of ``tmk_burst_beats`` and the weight code past the end of
+the table. Because the package lines are candidates, a draw without
+``--files`` picks other lines for a given seed than it did before the package
+was offered. The rows in the table do not change.
+
+Nearly all of each row's time is the build of its testbench, because the
+mutated runs stop at their first error and m069 runs the two seeds of
+``unit-post`` in about a second. The four rows add about 280 s of row time to
+``make mutants``, about 70 s of the stage when four rows run side by side as
+in CI, and more if a ``tb_lbuf`` build is the last to start.
 
 Netlist runs
 ============

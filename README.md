@@ -106,8 +106,10 @@ Large inputs are rendered at run time by the harness.
 
 Every figure below was measured by the make target named in its row. The rows
 of `make test`, `make coverage`, `make formal` and `make mutants` come from the
-`.ci/run` of 26520b0 described below, and those of `make synth`, `make
-netlist-x`, `make netlist-test` and `make full-frame` from a clone of f06ad54.
+`.ci/run` of 26520b0 described below, except the mutant rows m069 to m072 and
+the proof of m069, which were drawn later and run on their own. Those of `make
+synth`, `make netlist-x`, `make netlist-test` and `make full-frame` come from a
+clone of f06ad54.
 Its RTL differs from this tree's only inside the assertion blocks of three
 files (43cfaf6), which synthesis does not read. The rows of `make model-tuning`
 and `make synth UNIT=<module>` come from earlier runs that were not repeated on
@@ -131,8 +133,8 @@ frame at the reset settings shows the whole-frame rate with them on).
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
-| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent (seven by eqy, one by a SymbiYosys miter) | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
+| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter), m069 in its own run of `make formal-equiv-m069` | every property proved | `make formal` |
+| Mutant table of deliberate test bugs | 58 rows: 43 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone), the four rows drawn from `tmk_pkg` (m069 to m072) in their own run | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` |
@@ -213,14 +215,14 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 - `make netlist-test` runs the netlist in Verilator with no X propagation and no timing, and traces no mismatch to one part. `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern for 200 cycles after reset (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are cleared on an abort only, as `tmk_rd` is. This is checked in every top-level test and aimed at by `skid_abort_*`, but argued, not proved, for every sequence (test plan, section "Aborts with held reads").
 - The line-buffer ring is proved at two small sizes only, and the aggregation ring, wider frames and pixel periods above 2 are checked only in simulation. The read-tracker proof assumes that the clients and the memory keep the rules of the specification and of AXI4, and leaves out the arbitration order between clients (test plan, section "Formal proofs").
-- Of the 54 mutant rows, 40 are killed by their tests and eight are proved equivalent (`make mutants`, `make formal`), seven by eqy and m014 by a SymbiYosys miter, because eqy did not prove its partition. m014 is proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, and m024 at a reduced size to keep `make formal` short. m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
+- Of the 58 mutant rows, 43 are killed by their tests and nine are proved equivalent (`make mutants`, `make formal`), eight by eqy and m014 by a SymbiYosys miter, because eqy did not prove its partition. m014 is proved at a reduced size, because the induction at the shipping size did not finish in 20 minutes, and m024 at a reduced size to keep `make formal` short. m027 and m040 only for the synthesized design, not for the assertion their logic feeds, and m041 at the shipping parameters only. Six rows are removed because their lines are gone, none is waived, and m065 is killed only by the configuration assertion of `tmk_hagg` (test plan, section "Mutants").
 - The column-cyclic horizontal window loads 16 flops per lane and group instead of shifting 480, but the lane does not get smaller (24,918 cells against 24,839, `make synth UNIT=tmk_hagg_lane`), and power was not measured.
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period. The census ring reads one column every two cycles at every level count and spends six cycles on the three pad steps of each row end, and `tmk_sel` and `tmk_post` also pace the engine there. Only 128 levels has a throughput target (design review, section "Line-buffer column registers").
 - Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, the check for outstanding reads at a normal frame end passes with a wide margin, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit. A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
 - The block raises no AXI request before START, so an AXI handshake in the first cycle after reset is only offered by the memory, while the APB access in that cycle is made in every test. The split into bursts is checked against the specification but not predicted, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
-- No mutant row has been drawn from `tmk_pkg` yet, so the colour distance is reached only by m043, and the weight lookup and the burst-length function by no row (test plan, section "Mutants").
+- Four mutant rows are drawn from the functions of `tmk_pkg` (m069 to m072, `make mutants`), so the colour distance is reached by m043 and m072, the weight lookup by m070 and the burst-length function by m069 and m071. Two of the six package lines that the draw offers have no row yet (the 4 KB comparison of the burst length and the weight code past the end of the table). m071 is killed by the 4 KB assertion of `tmk_post_plane` before the AW check of `unit-post` sees it, and m069 is proved equivalent on the function alone (test plan, section "Mutants").
 - `tmk_cwgt` copies the fields between its step structs one by one, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
 - The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves has no layout of its own, only their lanes, parts and output FIFOs have (about 7,200, 4,200 and 2,200 cells are left out, counted in a Yosys run that no make target repeats). The three units cannot be taken whole at a reduced size, because the package fixes their widths from the default configuration, so that logic would first need modules of its own (integration guide, section "Glue wrappers").
 - The accuracy limit of 6% is read as valid non-occluded pixels more than one level off, and pixels marked invalid are counted apart (21.52%) and together with them in the strict rate (26.78%), which has no limit. A reading that counted an invalid pixel as off would miss the limit (specification, section "Accuracy").
