@@ -54,10 +54,10 @@ were measured on that tree, whose RTL differs only inside assertions.
    "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
    "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at
-   two small sizes, eight mutants equivalent (two at reduced sizes), all
+   two small sizes, nine mutants equivalent (two at reduced sizes), all
    unbounded", "``make formal``"
-   "Mutant table", "every run row killed or proved, at most 2 waived", "54 rows, 40
-   killed, 8 proved, 0 waived, 6 removed with their lines", "``make mutants``,
+   "Mutant table", "every run row killed or proved, at most 2 waived", "58 rows, 43
+   killed, 9 proved, 0 waived, 6 removed with their lines", "``make mutants``,
    ``make formal``"
    "Whole design with the RAM macros, slow corner at 2,500 ps, no placement", "no
    negative slack, no combinational path through two units", "1,450,051 cells, 457,351
@@ -95,7 +95,8 @@ The README cites where each is described (section "Known issues").
   rests on assumptions.
 * Five mutant equivalences hold only at a reduced size, for synthesis or at
   the shipping parameters, and m065 is killed only by an assertion.
-* No mutant row has been drawn from the functions of ``tmk_pkg`` yet.
+* Two package lines offered to the mutant draw have no row, and the draw seed
+  of the five ``tmk_regs`` rows was chosen for the spread of their lines.
 * Coverage excludes nine points with reasons and leaves out the throughput
   strips to save time.
 * Lint waives six warning rules, each with its reason.
