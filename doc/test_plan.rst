@@ -2015,8 +2015,8 @@ only if it does not build or its line is gone. ``tmk_regs`` has five rows
 among 58 to 300, before any row ran, because its five lines fall in five parts
 of the unit's behaviour where nearby seeds drew mostly reset values and APB
 read lines. The requirements ask for lines drawn once, so these five rows are a
-chosen draw, not a blind one. ``tmk_regs`` has these five rows,
-``tmk_vagg`` has three live rows and ``tmk_hagg`` five. m065, a reset value in
+chosen draw, not a blind one. ``tmk_vagg`` has three live rows and
+``tmk_hagg`` five. m065, a reset value in
 ``tmk_hagg``, is killed only by the configuration assertion of ``tmk_hagg``,
 not by a comparison of ``unit-agg``.
 
