@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
 
+# Every output goes under BUILD, which the scripts get from their environment
 BUILD := build
 SEED ?= 1
 BUILD_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
@@ -26,7 +27,7 @@ define tmk_sim
 endef
 
 # $(eval $(call tmk_unit,NAME,TOP,SOURCES,SEEDS,FLAGS)) adds unit-NAME, which builds the
-# testbench TOP once into build/unit/NAME and runs it on each seed, passed as +seed=N.
+# testbench TOP once into $(BUILD)/unit/NAME and runs it on each seed, passed as +seed=N.
 # FLAGS are added to the common Verilator options.
 UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2
 
@@ -60,14 +61,14 @@ all: lint test elab
 
 # The sign-off run of CI: every target side by side
 ci:
-	@tools/ci.sh
+	@BUILD=$(BUILD) tools/ci.sh
 
 lint:
-	@tools/lint.sh
+	@BUILD=$(BUILD) tools/lint.sh
 
 test:
 	@mkdir -p $(BUILD)
-	@tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -89,10 +90,10 @@ format-check:
 	  || { echo "format-check: FAIL"; exit 1; }
 
 mutants:
-	@tools/mutants_run.sh
+	@BUILD=$(BUILD) tools/mutants_run.sh
 
 formal:
-	@tools/run_tests.sh $(TEST_JOBS) $(FORMAL_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(FORMAL_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,11 +4,13 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 targets=${CI_TARGETS:-"lint elab formal test coverage mutants"}
-logs=build/ci
+build=${BUILD:-build}
+logs=$build/ci
 mkdir -p "$logs"
 export CI=1 TEST_JOBS=${TEST_JOBS:-4} MUTANT_JOBS=${MUTANT_JOBS:-4} COVERAGE_JOBS=${COVERAGE_JOBS:-4}
 
-# Sub-makes run on their own, so that each target keeps its own parallelism
+# Sub-makes run on their own, so that each target keeps its own parallelism,
+# and get the build folder back on their command line
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # The single-threaded ring proof is the longest job, so the other targets
@@ -19,7 +21,7 @@ for target in $targets; do
   [ "$target" = formal ] && priority=0
   (
     begin=$SECONDS
-    if nice -n "$priority" make --no-print-directory "$target" >"$logs/$target.log" 2>&1; then
+    if nice -n "$priority" make --no-print-directory BUILD="$build" "$target" >"$logs/$target.log" 2>&1; then
       echo "PASS $target" >"$logs/$target.status"
     else
       echo "FAIL $target" >"$logs/$target.status"

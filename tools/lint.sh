@@ -3,7 +3,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-out=build/lint
+out=${BUILD:-build}/lint
 mkdir -p "$out"
 passed=0
 failed=0

@@ -8,7 +8,8 @@ cd "$(dirname "$0")/.."
 
 table=dv/mutants/table.tsv
 joined=dv/mutants/joined.txt
-out=build/mutants
+build=${BUILD:-build}
+out=$build/mutants
 jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
@@ -43,7 +44,10 @@ run_row() {
   log=$out/$id.log
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # Copy the tree without its build folders
+  tar --exclude=./build --exclude="./$(realpath -m --relative-to=. "$build")" --exclude=./.git \
+    -cf - . | tar -C "$copy" -xf -
 
   # Apply the fault to the copy only
   if ! python3 formal/equiv/mutate.py "$id" "$copy/$(dirname "$file")" >/dev/null; then
@@ -51,7 +55,9 @@ run_row() {
     return
   fi
 
-  timeout "$limit" make -C "$copy" --no-print-directory "$target" >"$log" 2>&1
+  # The caller's BUILD reaches this make through MAKEFLAGS, and would put every
+  # copy in one build folder, so each copy gets its own on the command line
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD=build "$target" >"$log" 2>&1
   local code=$?
   local logs=("$log")
   [ -d "$copy/build/logs/test" ] && logs+=("$copy"/build/logs/test/*.log)

@@ -5,13 +5,14 @@ cd "$(dirname "$0")/.."
 
 jobs=$1
 shift
-logs=build/logs/test
+build=${BUILD:-build}
+logs=$build/logs/test
 mkdir -p "$logs"
 
 run_one() {
   local target=$1
   local start=$SECONDS
-  if make --no-print-directory "$target" >"$logs/$target.log" 2>&1; then
+  if make --no-print-directory BUILD="$build" "$target" >"$logs/$target.log" 2>&1; then
     echo "PASS $target ($((SECONDS - start)) s)"
   else
     echo "FAIL $target ($((SECONDS - start)) s, log $logs/$target.log)"
