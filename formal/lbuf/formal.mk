@@ -8,33 +8,33 @@ FORMAL_TESTS += formal-lbuf-census-prove formal-lbuf-census-cover
 formal-lbuf: formal-lbuf-prove formal-lbuf-cover
 
 formal-lbuf-prove:
-	@mkdir -p build/formal
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_prove lbuf.sby prove
-	@python3 tools/sby_result.py $@ prove build/formal/lbuf_prove "3x5 pixels on 4 banks, window reach 1"
+	@mkdir -p $(BUILD)/formal
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/lbuf_prove lbuf.sby prove
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/lbuf_prove "3x5 pixels on 4 banks, window reach 1"
 
 formal-lbuf-cover:
-	@mkdir -p build/formal
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_cover lbuf.sby cover
-	@python3 tools/sby_result.py $@ cover build/formal/lbuf_cover "3x5 pixels on 4 banks, window reach 1, words and steps at full rate"
+	@mkdir -p $(BUILD)/formal
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/lbuf_cover lbuf.sby cover
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/lbuf_cover "3x5 pixels on 4 banks, window reach 1, words and steps at full rate"
 
 .PHONY: formal-lbuf-census formal-lbuf-census-prove formal-lbuf-census-cover
 formal-lbuf-census: formal-lbuf-census-prove formal-lbuf-census-cover
 
 formal-lbuf-census-prove:
-	@mkdir -p build/formal
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_census_prove lbuf.sby census_prove
-	@python3 tools/sby_result.py $@ prove build/formal/lbuf_census_prove "2x9 pixels on 8 banks, window reach 3"
+	@mkdir -p $(BUILD)/formal
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/lbuf_census_prove lbuf.sby census_prove
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/lbuf_census_prove "2x9 pixels on 8 banks, window reach 3"
 
 formal-lbuf-census-cover:
-	@mkdir -p build/formal
-	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/lbuf_census_cover lbuf.sby census_cover
-	@python3 tools/sby_result.py $@ cover build/formal/lbuf_census_cover "2x9 pixels on 8 banks, window reach 3, words and steps at full rate"
+	@mkdir -p $(BUILD)/formal
+	cd formal/lbuf && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/lbuf_census_cover lbuf.sby census_cover
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/lbuf_census_cover "2x9 pixels on 8 banks, window reach 3, words and steps at full rate"
 
 # The harness checks and the ring assertions as concurrent SVA in Verilator,
 # at both sizes
 FORMAL_TESTS += formal-lbuf-sim formal-lbuf-census-sim
-LBUF_PROOF_SIM := build/formal/lbuf_sim
-LBUF_CENSUS_SIM := build/formal/lbuf_census_sim
+LBUF_PROOF_SIM := $(BUILD)/formal/lbuf_sim
+LBUF_CENSUS_SIM := $(BUILD)/formal/lbuf_census_sim
 LBUF_SIM_SOURCES := rtl/tmk_pkg.sv formal/lbuf/tmk_lbuf_ring_proof.sv formal/lbuf/tb_lbuf_ring_proof.sv
 LBUF_SIM_FLAGS := --binary --timing --assert -j 2 --x-initial unique --x-assign unique -Wno-fatal \
 	-Wno-lint -Wno-style -y rtl --top-module tb_lbuf_ring_proof

@@ -6,18 +6,18 @@ FORMAL_TESTS += formal-rd-prove formal-rd-cover
 formal-rd: formal-rd-prove formal-rd-cover formal-rd-sim
 
 formal-rd-prove:
-	@mkdir -p build/formal
-	cd formal/rd && sby -f -d $(CURDIR)/build/formal/rd_prove rd.sby prove
-	@python3 tools/sby_result.py $@ prove build/formal/rd_prove "tmk_rd at the default 16 read IDs"
+	@mkdir -p $(BUILD)/formal
+	cd formal/rd && sby -f -d $(abspath $(BUILD))/formal/rd_prove rd.sby prove
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/rd_prove "tmk_rd at the default 16 read IDs"
 
 formal-rd-cover:
-	@mkdir -p build/formal
-	cd formal/rd && sby -f -d $(CURDIR)/build/formal/rd_cover rd.sby cover
-	@python3 tools/sby_result.py $@ cover build/formal/rd_cover "tmk_rd at the default 16 read IDs"
+	@mkdir -p $(BUILD)/formal
+	cd formal/rd && sby -f -d $(abspath $(BUILD))/formal/rd_cover rd.sby cover
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/rd_cover "tmk_rd at the default 16 read IDs"
 
 # The harness checks and the tmk_rd assertions as concurrent SVA in Verilator
 FORMAL_TESTS += formal-rd-sim
-RD_PROOF_SIM := build/formal/rd_sim
+RD_PROOF_SIM := $(BUILD)/formal/rd_sim
 
 .PHONY: formal-rd-sim
 formal-rd-sim:
