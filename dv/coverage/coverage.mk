@@ -1,7 +1,7 @@
 # Line and branch coverage of the top-level tests, included from the repository
 # Makefile after dv/harness/harness.mk, whose source lists it reuses
 
-COVERAGE_DIR        ?= build/coverage
+COVERAGE_DIR        ?= $(BUILD)/coverage
 COVERAGE_BIN        := $(COVERAGE_DIR)/tmk_harness
 COVERAGE_LIMIT      := 90
 COVERAGE_JOBS       ?= $(or $(TEST_JOBS),2)
@@ -33,7 +33,7 @@ coverage-build: $(COVERAGE_BIN)
 $(COVERAGE_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) \
 		$(COVERAGE_SV) $(COVERAGE_CPP) dv/coverage/coverage.mk
 	@mkdir -p $(COVERAGE_DIR)
-	$(VERILATOR) $(COVERAGE_VFLAGS) --Mdir $(COVERAGE_DIR)/obj -o $(CURDIR)/$(COVERAGE_BIN) \
+	$(VERILATOR) $(COVERAGE_VFLAGS) --Mdir $(COVERAGE_DIR)/obj -o $(abspath $(COVERAGE_BIN)) \
 		$(HARNESS_RTL) $(HARNESS_SV) $(COVERAGE_SV) \
 		$(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP) $(COVERAGE_CPP)) \
 		> $(COVERAGE_DIR)/build.log 2>&1 \

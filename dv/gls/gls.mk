@@ -141,7 +141,7 @@ $(GLS_HARNESS_BIN): $(GLS_NETLIST_DEPENDENCY) $(GLS_TEST_DIR)/netlist.path $(GLS
 	    "C++ $$(cut -d' ' -f1-8 $$dir.compile.usage)" | tee -a $(GLS_TEST_DIR)/build.txt; \
 	done < $(GLS_PARTS_DIR)/libraries.txt
 	@python3 dv/gls/gls_parts.py run $(GLS_TEST_DIR)/verilate.usage $(GLS_MEMORY) -- \
-	  nice -n 10 $(VERILATOR) $(GLS_FLAGS) --Mdir $(GLS_TEST_DIR)/obj -o $(CURDIR)/$@ \
+	  nice -n 10 $(VERILATOR) $(GLS_FLAGS) --Mdir $(GLS_TEST_DIR)/obj -o $(abspath $@) \
 	  rtl/tmk_pkg.sv -f $(GLS_PARTS_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_TEST_DIR)/verilate.log 2>&1 \
 	  || { grep -E "%Error|gls-parts" $(GLS_TEST_DIR)/verilate.log | head -20; \

@@ -1,7 +1,7 @@
 # Top-level Verilator harness, included from the repository Makefile (paths are
 # relative to the repository root)
 
-HARNESS_DIR   ?= build/harness
+HARNESS_DIR   ?= $(BUILD)/harness
 HARNESS_BIN   := $(HARNESS_DIR)/tmk_harness
 HARNESS_RTL   ?= -f rtl/tmk.f
 HARNESS_JOBS  ?= $(or $(TEST_JOBS),2)
@@ -35,7 +35,7 @@ harness: $(HARNESS_BIN)
 
 $(HARNESS_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/harness/harness.mk
 	@mkdir -p $(HARNESS_DIR)
-	$(VERILATOR) $(HARNESS_VFLAGS) --Mdir $(HARNESS_DIR)/obj -o $(CURDIR)/$(HARNESS_BIN) \
+	$(VERILATOR) $(HARNESS_VFLAGS) --Mdir $(HARNESS_DIR)/obj -o $(abspath $(HARNESS_BIN)) \
 		$(HARNESS_RTL) $(HARNESS_SV) \
 		$(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP))
 

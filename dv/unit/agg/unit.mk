@@ -1,7 +1,7 @@
 # Aggregation unit test: tmk_vagg into tmk_hagg against V, H, Sv and Wt computed in the testbench
 UNIT_TESTS += unit-agg
 
-AGG_BUILD := build/unit/agg
+AGG_BUILD := $(BUILD)/unit/agg
 AGG_SOURCES := \
 	rtl/tmk_pkg.sv \
 	rtl/tmk_fifo.sv \
