@@ -34,3 +34,22 @@ $(addprefix formal-equiv-,$(EQUIV_MITER_ROWS)): formal-equiv-%:
 	python3 formal/equiv/mutate.py $* build/formal/equiv/$* --rename
 	cd formal/equiv && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/equiv_$* $*.sby
 	@echo "formal-equiv-$*: mutant proved equivalent to the original by induction in a miter"
+
+# The frame-end fault of the test plan, which ends the frame once either plane
+# is done instead of both. It is no row of the mutant table, because that
+# table holds only the rows that the script drew, so it has its own target and
+# stays out of formal-equiv. A miter, because the proof rests on invariants of
+# the two packers that the miter states (see tmk_post_write_equiv.sv).
+FORMAL_TESTS += formal-equiv-frame-end
+FRAME_END_OLD := end else if (active_q && (&plane_done_i) && nothing_owed) begin
+FRAME_END_NEW := end else if (active_q && (|plane_done_i) && nothing_owed) begin
+
+.PHONY: formal-equiv-frame-end
+formal-equiv-frame-end:
+	@mkdir -p build/formal/equiv
+	python3 formal/equiv/mutate.py frame_end build/formal/equiv/frame_end --rename \
+	  --file rtl/tmk_post_write.sv --line 231 --old '$(FRAME_END_OLD)' --new '$(FRAME_END_NEW)'
+	cd formal/equiv && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/equiv_frame_end frame_end.sby \
+	  > $(CURDIR)/build/formal/equiv_frame_end.log 2>&1 || { tail -20 $(CURDIR)/build/formal/equiv_frame_end.log; exit 1; }
+	@python3 tools/sby_result.py $@ prove build/formal/equiv_frame_end \
+	  "tmk_post_write and its frame-end fault with the two packers of tmk_post"
