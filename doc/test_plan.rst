@@ -112,8 +112,9 @@ runs alone.
    * - ``make formal``
      - The SymbiYosys proofs of the read tracker (``formal/rd``) and of the
        line-buffer ring (``formal/lbuf``), each with a Verilator run of the
-       same checks as concurrent assertions, and the equivalence proofs of the
-       mutants that survive their tests (``formal/equiv``). Every proof is
+       same checks as concurrent assertions, the equivalence proofs of the
+       mutants that survive their tests and of the frame-end fault of `Frame
+       end after both planes`_ (``formal/equiv``). Every proof is
        unbounded (only the cover searches are bounded), and an undecided proof
        fails (see `Formal proofs`_).
    * - ``make coverage``
@@ -1607,9 +1608,25 @@ plane's last B response. Both tests pass on it. Their logs, and those of 60
 further runs compared line by line with the unchanged tree (16 to 96 columns,
 the three memory modes, long holds of AW, W and B, both plane holds, read and
 write errors, aborts, back-to-back frames and the page layout), are the same
-on both, so the fault changed nothing seen at the ports in any of them. The
-ports cannot tell whether the fault is equivalent or another condition keeps
-the end until every write is answered. A second scratch copy, with a planted
+on both, so the fault changed nothing seen at the ports in any of them.
+
+``make formal-equiv-frame-end`` proves the fault equivalent to the RTL within
+``tmk_post`` (see `Formal proofs`_), so no test at the ports can catch it. On
+its own, with its done inputs free, ``tmk_post_write`` would end the frame
+early on the fault, so the proof takes the two packers with it. Both packers
+take their last pixel in the same cycle. Once one of them has taken its last
+burst, every beat of the other is queued, and the other offers a burst in
+every cycle until it is done. The write manager raises that burst's AW in the
+first cycle in which no AW waits. A cycle with nothing owed in between would
+need the B response of the AW before it in the cycle of that AW's own
+handshake, which AXI4 forbids. With such B responses the two differ. In a
+scratch Verilator run of the proof's wrapper at 16 by 16 pixels, with a pixel
+in every cycle, WREADY high, AWREADY high every other cycle and every B
+response in the cycle of its AW handshake, the fault raised ``frame_done``
+two cycles before the original did, from a cycle in which the confidence
+plane's last AW was not yet raised.
+
+A second scratch copy, with a planted
 harness fault that never records the held plane's last B as accepted, fails
 both tests with ``frame 0 ended before the last B response of the confidence
 plane: INT_STATUS 0x1, REC_ACK 0x1, STATUS 0x08 and irq_o 1`` (and the same
@@ -1826,12 +1843,13 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the two blocks where ordering and ownership
 matter most, the read tracker at its shipping size and the line-buffer ring at
 two small ones, and eqy on the mutant table rows that survive their tests (one
-of them still as a SymbiYosys miter). Every proof is unbounded. A proof that
-ends undecided or runs past its time limit fails the target. The prove and
-cover targets of ``formal/rd`` and ``formal/lbuf`` then print the engine, the
-result and, for a cover task, the step at which each cover was reached.
-``tools/sby_result.py`` reads these from the status and log that sby wrote for
-that run, and the target fails if they cannot be read.
+of them still as a SymbiYosys miter). A SymbiYosys miter also takes the
+frame-end fault of `Frame end after both planes`_. Every proof is unbounded. A
+proof that ends undecided or runs past its time limit fails the target. The
+prove and cover targets of ``formal/rd`` and ``formal/lbuf`` then print the
+engine, the result and, for a cover task, the step at which each cover was
+reached. ``tools/sby_result.py`` reads these from the status and log that sby
+wrote for that run, and the target fails if they cannot be read.
 
 .. list-table::
    :header-rows: 1
@@ -1908,6 +1926,19 @@ that run, and the target fails if they cannot be read.
        reset. The invariant states that every register of the two copies
        agrees, except ``x_q`` before the first frame start, while the delay
        FIFO is empty.
+   * - ``formal-equiv-frame-end``
+     - ``tmk_post_write`` and its frame-end fault with the two
+       ``tmk_post_plane`` packers of ``tmk_post`` at their shipping sizes,
+       frames of 16 to 1280 by 16 to 800 pixels, with pixels, addresses, AXI
+       readies and responses free
+     - SymbiYosys miter, smtbmc bitwuzla 1-induction, 69 s beside a layout
+       run
+     - The fault equals the original on every output in every cycle from
+       reset. The invariant states that every register of the two write
+       managers agrees, that the outstanding count equals the AWs not yet
+       answered, and for each packer in a frame, that the beats queued and
+       not yet claimed follow from the raster position of the next pixel and
+       the packer's row and beat index.
 
 eqy matches the nets of the two copies by name and cuts both at the matched
 nets into partitions, each proved with its inputs shared. It reads the
@@ -1928,6 +1959,23 @@ in one partition with ``x_q``, and abc pdr did not finish that partition in
 ten minutes at a depth of 16. The cache of m024 is kept at 2 KB to keep
 ``make formal`` short. The same eqy proof passed once at the shipping 16 KB,
 outside ``make formal``, at about ten times the run time.
+
+The frame-end fault is no row of the mutant table, because that table holds
+only the rows that the script drew. ``mutate.py`` writes it from the file,
+line and text given in ``formal/equiv/formal.mk``. It is a miter because the
+partition of ``active_q`` in eqy would see the done flags of the packers as
+free inputs, and the invariant that ties them together multiplies row counts
+by row lengths, which the miter states. One pair of packers serves both copies,
+driven by the original, because the proof shows that the fault drives the same
+value on every packer input. The proof assumes three rules, each stated with
+its reason in ``formal/equiv/tmk_post_write_equiv.sv``. The shadow changes
+only at frame start and only to a set that passed the launch check, a B
+response comes only in a cycle after the AW handshake of its burst (AXI4), and
+a beat is popped only once its burst was taken (the packer's own assertion).
+The left-right check and the median are left out, and the pixel stream is
+free. Without the AXI4 rule the induction fails, and B responses in the cycle
+of their AW handshake make the fault visible (see `Frame end after both
+planes`_).
 
 Each word written into the ring carries its row, its column and an epoch bit
 that is a free input at each frame start. A location that was never written in
