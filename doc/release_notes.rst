@@ -108,7 +108,8 @@ The README cites where each is described (section "Known issues").
   the cache geometry open, and early frame handovers and same-cycle sequencer
   requests are aimed at only by one test and a unit testbench.
 * Some harness checks are weaker than they look, and a fault that ends a frame
-  after either plane's last burst was caught by no test.
+  after either plane's last burst is caught by no test, because it is proved
+  equivalent under the AXI4 order of AW and B.
 * The AXI handshake in the first cycle after reset is only offered by the
   memory, because the block raises nothing before START.
 * The column-cyclic horizontal window leaves its lane no smaller, and its

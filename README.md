@@ -231,7 +231,7 @@ whole-block area sum ("Layout area").
 - The two throughput strips run with the left-right check, the median and the uniqueness test off, as every basic-path test does, so the rate at the reset settings is measured only over a whole frame by `make full-frame` (test plan, section "Targets").
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period, because the census ring reads a column every two cycles with two-cycle pad steps and `tmk_sel` and `tmk_post` also pace it there. Only 128 levels has a throughput target (design document, section "Pixel period", and design review, section "Line-buffer column registers").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are held to a floor but not predicted, because the specification leaves the tile-cache geometry open. Only `counters_b2b_page_vary` delays the memory model's close of a frame past the next frame's first request, which elsewhere comes 5 cycles after the interrupt that closes it, and requests that meet in one cycle of the sequencer run only in `unit-regs` with stubs, because the harness cannot see the cycle a frame ends (test plan, section "Not covered").
-- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, few tests bring a request to its stop limit, and a planted fault that ends the frame after either plane's last burst was caught by no test, while the claim that the two ends differ by a few cycles at most is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
+- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument and few tests bring a request to its stop limit. A planted fault that ends the frame after either plane's last burst is caught by no test, because `make formal-equiv-frame-end` proves it equivalent within `tmk_post` under the AXI4 rule that a B response follows the AW handshake of its burst (test plan, sections "Not covered" and "Frame end after both planes").
 - The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
