@@ -577,6 +577,7 @@ void AxiMemory::accept_aw(const AxiSample& s, uint64_t cycle) {
     FrameTraffic& frame = *target;
     burst.frame = target;
     ++frame.write_bursts;
+    frame.last_aw_rise_cycle = std::max(frame.last_aw_rise_cycle, aw_rise_cycle_);
     if (!frame.any_request) {
       frame.any_request = true;
       frame.first_request_cycle = cycle;
@@ -772,6 +773,10 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
     if (previous_valid_ && (!s.r_ready || !s.b_ready)) {
       failures_.fail(cycle, format("RREADY %d BREADY %d, both must be high out of reset", s.r_ready, s.b_ready));
     }
+    bool aw_waited = previous_valid_ && previous_.aw.valid && !previous_.aw.ready;
+    if (s.aw.valid && !aw_waited) {
+      aw_rise_cycle_ = cycle;
+    }
     previous_ = s;
     previous_valid_ = true;
   }
@@ -802,6 +807,14 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   w_valid_before_ = oldest_on_port && s.w_valid;
   ar_valid_before_ = oldest_on_port && s.ar.valid && !in_next_frame(s.ar.addr, false);
 
+  if (reads_.size() == kReadIds) {
+    ++cover_.cycles_at_limit;
+    FrameTraffic* frame = reads_.begin()->second.frame;
+    if (frame) {
+      ++frame->cycles_at_limit;
+    }
+  }
+
   // Handshakes of this edge
   bool active = false;
   cover_.ar_stalls += s.reset_n && s.ar.valid && !s.ar.ready;
@@ -816,7 +829,7 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
     uint32_t bytes = (s.ar.len + 1) * kBeatBytes;
     ReadBurst burst;
     account_read(s.ar.addr, bytes, cycle, burst);
-    if (s.ar.id >= 16) {
+    if (s.ar.id >= kReadIds) {
       failures_.fail(cycle, format("AR: ID %u out of range", s.ar.id));
     }
     if (reads_.count(s.ar.id)) {
@@ -826,12 +839,21 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       burst.id = s.ar.id;
       burst.address = s.ar.addr;
       burst.beats = s.ar.len + 1;
-      burst.ready_cycle = cycle + latency();
+      burst.ready_cycle = cycle + latency() + timing_.r_latency;
       burst.order = read_order_++;
       burst.issue_cycle = cycle;
       burst.response = match_error(false, s.ar.addr, bytes);
       reads_[s.ar.id] = burst;
       cover_.most_reads = std::max<uint64_t>(cover_.most_reads, reads_.size());
+      if (reads_.size() == kReadIds) {
+        ++cover_.reads_at_limit;
+        if (FrameTraffic* frame = burst.frame) {
+          ++frame->reads_at_limit;
+          frame->first_limit_read = frame->first_limit_read ? frame->first_limit_read : frame->read_bursts;
+          frame->last_limit_read = frame->read_bursts;
+          frame->last_limit_cycle = cycle;
+        }
+      }
       cover_.error_responses += burst.response != 0;
     }
     ++total_reads_;
@@ -853,6 +875,7 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
       ReadBurst& burst = it->second;
       if (last_read_id_ >= 0 && last_read_id_ != static_cast<int>(burst.id) && reads_.count(static_cast<uint32_t>(last_read_id_))) {
         ++cover_.interleaved_beats;
+        cover_.interleaved_at_limit += reads_.size() == kReadIds;
       }
       last_read_id_ = static_cast<int>(burst.id);
       ++burst.sent;
@@ -863,6 +886,7 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
         for (const auto& other : reads_) {
           if (other.second.order < burst.order) {
             ++cover_.reordered_bursts;
+            cover_.reordered_at_limit += reads_.size() == kReadIds;
             break;
           }
         }

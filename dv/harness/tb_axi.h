@@ -17,6 +17,10 @@
 
 namespace tb {
 
+// Read IDs 0 to 15 with at most one burst each, so at most this many read
+// bursts are outstanding
+constexpr uint32_t kReadIds = 16;
+
 // Sparse memory. A byte that was never written reads as a hash of its address,
 // so padding and unused bytes are never zero by accident.
 class TbMemory : public tmk::Memory {
@@ -89,6 +93,16 @@ struct FrameTraffic {
   uint64_t last_write_cycle = 0;
   // Handshake cycle of the frame's latest R beat
   uint64_t last_read_cycle = 0;
+  // Cycle in which AWVALID of the frame's latest write burst rose
+  uint64_t last_aw_rise_cycle = 0;
+  // AR handshakes that left every read ID outstanding, the first and the last
+  // of them counted among the frame's read bursts from 1, and the cycles with
+  // every read ID outstanding
+  uint64_t reads_at_limit = 0;
+  uint64_t first_limit_read = 0;
+  uint64_t last_limit_read = 0;
+  uint64_t last_limit_cycle = 0;
+  uint64_t cycles_at_limit = 0;
   bool any_write = false;
   // Rows of the left luma plane read so far, the highest plus one
   uint32_t left_luma_rows = 0;
@@ -140,8 +154,9 @@ struct MemoryTiming {
   double valid_gap = 0.2;
   // AWREADY only once WVALID of the burst has been seen
   bool aw_after_w = false;
-  // Cycles added to the latency of every B response
+  // Cycles added to the latency of every B response and of every read burst
   uint32_t b_latency = 0;
+  uint32_t r_latency = 0;
 };
 
 // The B response of the burst that ends one output plane's last row, raised
@@ -203,6 +218,13 @@ struct AxiCover {
   uint64_t reordered_bursts = 0;
   uint64_t w_before_aw = 0;
   uint64_t most_reads = 0;
+  // AR handshakes that left every read ID outstanding, cycles with every read
+  // ID outstanding, and the interleaved R beats and bursts completed ahead of
+  // older ones in those cycles
+  uint64_t reads_at_limit = 0;
+  uint64_t cycles_at_limit = 0;
+  uint64_t interleaved_at_limit = 0;
+  uint64_t reordered_at_limit = 0;
   // Write bursts ending on a 4 KB boundary inside a row, per output plane
   uint64_t disparity_page_splits = 0;
   uint64_t confidence_page_splits = 0;
@@ -421,6 +443,8 @@ class AxiMemory {
   uint64_t total_writes_ = 0;
   uint64_t last_activity_ = 0;
   uint64_t last_w_cycle_ = 0;
+  // Cycle in which the AWVALID now up rose
+  uint64_t aw_rise_cycle_ = 0;
 };
 
 }  // namespace tb

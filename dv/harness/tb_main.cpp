@@ -32,7 +32,8 @@ void usage() {
       "  row and left by one column)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --close-delay CYCLES (from each rise of irq_o to the close of the ended frame's traffic count)\n"
-      "  --b-latency CYCLES (added to every B response) --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
+      "  --b-latency CYCLES (added to every B response) --r-latency CYCLES (added to every read burst)\n"
+      "  --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
       "  LOW + HIGH), or b-disparity-last|b-confidence-last:CYCLES (the B response of that plane's last burst\n"
       "  held CYCLES longer)\n"
       "  --randomize (size, range, scene, meshes and every register setting drawn from the seed; a --width or\n"
@@ -142,6 +143,8 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.aw_after_w = true;
     } else if (a == "--b-latency") {
       o.b_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--r-latency") {
+      o.r_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     } else if (a == "--hold-pattern") {
       o.hold_patterns.push_back(value());
     } else if (a == "--reset-when") {

@@ -1520,10 +1520,36 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
     return;
   }
   check_coverage(*traffic);
-  std::printf("timing of %s from START: last R beat %llu, first W beat %llu, last W beat %llu cycles\n",
-              describe(plan).c_str(), static_cast<unsigned long long>(traffic->last_read_cycle - plan.start_cycle),
-              static_cast<unsigned long long>(traffic->first_write_cycle - plan.start_cycle),
-              static_cast<unsigned long long>(traffic->last_write_cycle - plan.start_cycle));
+  auto from_start = [&](uint64_t cycle) {
+    return static_cast<long long>(cycle) - static_cast<long long>(plan.start_cycle);
+  };
+  std::printf("timing of %s from START: last R beat %lld, first W beat %lld, last AWVALID rise %lld, last W beat %lld "
+              "cycles\n",
+              describe(plan).c_str(), from_start(traffic->last_read_cycle), from_start(traffic->first_write_cycle),
+              from_start(traffic->last_aw_rise_cycle), from_start(traffic->last_write_cycle));
+  // Every read of the frame feeds its output, and AWVALID of a burst rises
+  // only once all its beats are buffered. So the last write burst is raised
+  // after the last R beat, which is a tighter bound than the end of the frame.
+  expect(traffic->last_read_cycle < traffic->last_aw_rise_cycle,
+         format("frame %u: R beat at START + %lld, not before AWVALID of the frame's last write burst rose at START + "
+                "%lld, so a read was outstanding although the output was complete",
+                record.seq, from_start(traffic->last_read_cycle), from_start(traffic->last_aw_rise_cycle)));
+  std::string where;
+  if (traffic->reads_at_limit) {
+    where = format(" (the first at handshake %llu and the last at %llu, %llu cycles before the last R beat)",
+                   static_cast<unsigned long long>(traffic->first_limit_read),
+                   static_cast<unsigned long long>(traffic->last_limit_read),
+                   static_cast<unsigned long long>(traffic->last_read_cycle - traffic->last_limit_cycle));
+  }
+  std::printf("read limit of %s: all %u read IDs in flight after %llu of %llu AR handshakes%s, for %llu cycles\n",
+              describe(plan).c_str(), kReadIds, static_cast<unsigned long long>(traffic->reads_at_limit),
+              static_cast<unsigned long long>(traffic->read_bursts), where.c_str(),
+              static_cast<unsigned long long>(traffic->cycles_at_limit));
+  if (o_.r_latency > 0) {
+    expect(traffic->reads_at_limit > 0,
+           format("read limit: frame %u never had all %u read IDs in flight under --r-latency %u", record.seq, kReadIds,
+                  o_.r_latency));
+  }
   check_counters(plan.config, record, *traffic, true, describe(plan));
   check_end_after_last_b(plan, record, *traffic);
 
@@ -2966,6 +2992,21 @@ void Test::report_cover() {
     expect(c.plane_held_responses > 0 && held_plane_frames_checked_ > 0,
            "cover: the plane hold held no B response or no frame reached its watch");
   }
+  std::printf("read limit cover: %llu AR handshakes left all %u read IDs in flight, %llu cycles with all in flight, "
+              "in which %llu R beats interleaved and %llu bursts completed ahead of older ones\n",
+              static_cast<unsigned long long>(c.reads_at_limit), kReadIds,
+              static_cast<unsigned long long>(c.cycles_at_limit),
+              static_cast<unsigned long long>(c.interleaved_at_limit),
+              static_cast<unsigned long long>(c.reordered_at_limit));
+  if (o_.r_latency > 0) {
+    expect(c.reads_at_limit > 0, format("cover: read bursts delayed by %u cycles, but all %u read IDs were never in "
+                                        "flight at once", o_.r_latency, kReadIds));
+    expect(c.interleaved_at_limit > 0 && c.reordered_at_limit > 0,
+           format("cover: with all %u read IDs in flight, %llu R beats interleaved and %llu bursts completed ahead of "
+                  "older ones, at least one of each expected",
+                  kReadIds, static_cast<unsigned long long>(c.interleaved_at_limit),
+                  static_cast<unsigned long long>(c.reordered_at_limit)));
+  }
   if (o_.b_latency > 0) {
     expect(c.most_writes >= 2, format("cover: B responses delayed by %u cycles, but never two write bursts open at once",
                                       o_.b_latency));
@@ -3045,6 +3086,7 @@ uint64_t Test::run() {
   }
   timing.aw_after_w = o_.aw_after_w;
   timing.b_latency = o_.b_latency;
+  timing.r_latency = o_.r_latency;
   env_.axi.set_timing(timing);
   for (const std::string& text : o_.hold_patterns) {
     if (text.rfind("b-", 0) == 0) {

@@ -43,8 +43,9 @@ struct Options {
   bool accuracy = false;
   bool refine_check = false;
   bool aw_after_w = false;
-  // Cycles added to every B response's latency
+  // Cycles added to every B response's latency, and to every read burst's
   uint32_t b_latency = 0;
+  uint32_t r_latency = 0;
   // Channel holds, each CHANNEL:LOW/HIGH (aw, w or b held LOW cycles in every LOW + HIGH)
   std::vector<std::string> hold_patterns;
   // What the reset scenario waits for before the reset: w-owed, b-owed or aw-waiting
