@@ -68,6 +68,8 @@ One test can be run by hand, for example::
      - What the reset or the ABORT of the reset scenario must meet: ``w-owed`` (an accepted AW owed W beats), ``w-mid-burst`` (part of a burst's W beats stored), ``b-owed`` (B responses owed) or ``aw-waiting`` (AWVALID waiting), held by the memory until then
    * - ``--b-latency``, ``--hold-pattern``
      - Cycles added to every B response, and a repeating hold of AWREADY, WREADY or B, or a long hold of one output plane's last B response (see `Memory model`_)
+   * - ``--r-latency``
+     - Cycles added to the latency of every read burst, so that the block runs out of read IDs (see `Memory model`_)
    * - ``--starve-at``
      - ``ROW:CYCLES``, R withheld for that many cycles once the write beats reach output row ``ROW``, so that the engine runs dry. At the end of the stretch no W beat may have moved for 1,000 cycles (or the engine did not run dry and the test fails), and then no accepted or waiting AW may be owed W beats, because an AW is raised only once its burst is buffered
    * - ``--set``
@@ -219,6 +221,17 @@ on it, and a test with ``--b-latency`` fails unless two write bursts were open
 at once. Every test prints a ``write cover:`` line with the most write bursts
 open at once and the cycles that each hold met.
 
+With ``--r-latency N`` the first R beat of every read burst comes at least N
+cycles after its AR, on top of the latency of the mode, so the block can use
+up all 16 read IDs. A test with it fails unless every good frame had an AR
+handshake that left all 16 read IDs outstanding, and unless, in the cycles with
+all 16 outstanding, an R beat was interleaved and a burst completed ahead of an
+older one. Every good frame prints a ``read limit`` line with the number of
+such handshakes, the first and the last of them counted among the frame's read
+bursts, how long before the frame's last R beat the last one came, and the
+cycles with all 16 outstanding. Every test prints the totals in a ``read limit
+cover:`` line.
+
 With ``--hold-pattern b-disparity-last:N`` or ``b-confidence-last:N`` the B
 response of the burst that ends the last row of that output plane comes N
 cycles later than its latency alone would make it. The memory finds the plane
@@ -260,6 +273,8 @@ Checks in every test
      - harness and SVA
    * - Every output byte written exactly once per good frame, nothing written twice in an aborted one
      - harness, at the frame end
+   * - In a good frame, every R beat is handshaken before the cycle in which AWVALID of the frame's last write burst rises (see `Reads at the limit and at the frame end`_)
+     - harness, every good frame
    * - When ``irq_o`` rises at a frame end, no write burst is open at the memory (accepted on AW and not answered on B), no W beat waits for its AW, no read burst is outstanding, and AWVALID, WVALID and ARVALID are low, as seen before that edge's handshakes. This holds for every frame, whether it ended normally or with a cause and whether or not the next START is pending, and a failure lists the open reads with their planes and rows
      - harness, every frame
    * - The B response of the burst that ends each output plane's last row returns within the frame. ``REC_CYCLES`` is at least the number of cycles from the START write to the frame's last B response, because a frame started on an idle block launches by the cycle after the write and ends only after that response
@@ -1316,6 +1331,15 @@ uniqueness and margin tests stay off in it.
    * - ``counters_b2b_page_vary``
      - all but regs
      - Four back-to-back frames with new sizes, ranges, census patterns and post-processing, rows starting just below 4 KB boundaries and ideal memory. Each frame's count is closed 200 cycles after its interrupt, after the next frame's first requests, and every record's counters are compared with the traffic of its own frame
+   * - ``read_limit_vertical_b2b``
+     - path, mesh
+     - Three frames back to back, 64 by 32 at 32 levels, with read data at least 800 cycles behind its AR (``--r-latency``) and vertical meshes on both cameras that move the sources by up to 24 rows, so that the samples of one output row fall on many source rows and every frame has all 16 read IDs in flight (see `Reads at the limit and at the frame end`_). The outside policy is replicate, so every pixel stays valid
+   * - ``read_limit_b_backlog_b2b``
+     - path, mesh
+     - The same with every B response at least 1,500 cycles behind its last W beat, so that each frame ends with many write bursts open, which the pending frame must wait for
+   * - ``read_limit_full_b2b_vary``
+     - all but regs
+     - The same meshes with read data 1,000 cycles late, over three back-to-back frames with new sizes and ranges, a random census, uniqueness ratio 20, confidence gain 1, the left-right check, the median and refinement
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
@@ -1616,6 +1640,85 @@ plane: INT_STATUS 0x1, REC_ACK 0x1, STATUS 0x08 and irq_o 1`` (and the same
 for the disparity plane), which shows that the watch reports an end that comes
 before a B response it counts as open.
 
+Reads at the limit and at the frame end
+=======================================
+
+The block may keep 16 read bursts outstanding, one per ID. Most tests stay
+below that, because with identity meshes a run of output pixels needs only a
+few new source lines at a time. In a hand run of the harness, outside the
+list, two 64 by 48 frames with identity meshes and read data 2,000 cycles late
+kept at most 6 reads outstanding. A few tests reach 16 in passing, for example the two throughput
+strips in their logs of an earlier run, but no test checked it before. The
+``read_limit_*`` tests take the block to the limit in normal
+operation. Read data comes at least 800 or 1,000 cycles after its AR
+(``--r-latency``), and vertical meshes on both cameras rotate and shear the
+sources by up to 24 rows, so the samples of one output row fall on many source
+rows. In a 64 by 32 frame every source row is read before the first output,
+so the reads run at the pace of the memory (in frame 0 of
+``read_limit_vertical_b2b`` the last R beat came 11,359 cycles after START and
+the first W beat 13,269). The random memory mode picks a ready burst for every
+beat, so the late data returns interleaved and out of order. Each frame must
+show all 16 IDs in flight, and the test must show interleaving and reordering
+in those cycles (see `Memory model`_).
+
+A frame that ends normally has no read outstanding, so the limit cannot span a
+frame end. What the tests show is a frame that uses every ID, ends, and hands
+the port to the pending frame, which uses every ID again from its 21st or 22nd
+read burst on. The table gives the figures of one run (``make test-top`` with
+``HARNESS_ONLY`` naming the three tests). In every frame the last handshake
+that took the 16th ID was the 73rd, so the last 13 read bursts of a 64 by 32
+frame, and the last 55 of the 32 by 48 frame, came with fewer IDs in flight.
+By then most lines have been fetched for earlier output rows. In
+``read_limit_b_backlog_b2b`` up to 26 write bursts were open at once, so each
+frame end waited on a pile of B responses before the next frame launched.
+
+.. list-table:: All 16 read IDs in flight, per frame (``make test-top``, the ``read_limit_*`` tests)
+   :header-rows: 1
+
+   * - Test
+     - Frame
+     - AR handshakes that took the 16th ID, of all
+     - First and last of them
+     - Cycles with 16 outstanding
+   * - ``read_limit_vertical_b2b``
+     - 0, 1, 2
+     - 43, 41 and 43 of 86 each
+     - 22 and 73
+     - 3,317, 3,349 and 2,568
+   * - ``read_limit_b_backlog_b2b``
+     - 0, 1, 2
+     - 47, 48 and 48 of 86 each
+     - 22 and 73
+     - 3,296, 3,241 and 3,261
+   * - ``read_limit_full_b2b_vary``
+     - 0 (64 by 32, 32 levels), 1 (32 by 48, 64 levels), 2 (64 by 32, 128 levels)
+     - 40 of 86, 44 of 128 and 49 of 86
+     - 21 and 73, 22 and 73, 22 and 73
+     - 3,224, 4,031 and 4,031
+
+The specification states that a frame which ends normally has no read burst
+outstanding, because every read of the frame feeds its output. The check at the
+rise of ``irq_o`` comes after the last W beat, the B latency of the memory and
+the interrupt flop. The harness checks a tighter bound that follows from the
+same rule. A read that feeds the output must return before the output that
+depends on it is buffered, and the block raises ``aw_valid`` of a burst only
+once all its beats are buffered. So in a good frame every R beat must be
+handshaken before the cycle in which AWVALID of the frame's last write burst
+rises, and the harness takes the latest rise of AWVALID among the frame's
+accepted write bursts. Every good frame prints that cycle beside its last R
+beat in its ``timing`` line.
+
+The bound still leaves thousands of cycles, because the block reads the last
+source rows before it can form the output rows whose 31-row windows reach
+them. A bound per pixel (the lines that hold a pixel's own taps return before
+the W beat of that pixel) is not checked. It would not be tighter at the frame
+end, because the last source row feeds the last output row. In the six tests run for this section (the three above,
+``path_aw_after_w``, ``wr_b_delayed_far`` and ``counters_b2b_page_vary``) the
+last R beat came 2,373 to 18,376 cycles before the last rise of AWVALID, for
+example 6,061 cycles in frame 0 of ``read_limit_vertical_b2b`` (R beat 11,359
+cycles after START, AWVALID 17,420). No faulty block was run against the
+bound.
+
 Random draws
 ============
 
@@ -1676,6 +1779,8 @@ of its AW.
      - every ``random`` and ``fixed`` test with overlapping reads
    * - Reads outstanding at once (the largest number is printed, up to 16)
      - every frame test
+   * - All 16 read IDs in flight, with an R beat interleaved and a burst completing ahead of an older one in those cycles
+     - ``read_limit_*`` (checked in every frame), printed in every test
    * - W beat accepted before its AW
      - ``path_aw_after_w`` (checked). Printed only elsewhere, because there the block decides the order
    * - Write burst ending on a 4 KB boundary inside a row, counted for the disparity plane and for the confidence plane
@@ -2057,9 +2162,13 @@ The phantom sweeps place their window by an argument from port events (see
 `Aborts and resets at the frame end`_), which assumes one write latency for
 every burst and at least two cycles a column step, and holds for a 16 by 16
 frame only. They put at least one point, not every cycle, inside the phantom
-steps. The check that no read is outstanding when a frame ends normally passes
-with a wide margin in every test, because reads end thousands of cycles before
-the last B. The request-stop check (section "Errors and abort" of the
-specification) sees a request near its limit only in ``held_error_reads``,
-``held_error_writes`` and ``skid_abort_after_start``, where each reaches its
-limit exactly, and in most error tests no request follows the error at all.
+steps. The checks that no read is outstanding when a frame ends normally pass
+with a wide margin in every test, also at the tighter bound of `Reads at the
+limit and at the frame end`_, because the last R beat comes thousands of cycles
+before the last write burst. The request-stop check (section "Errors and abort"
+of the specification) sees a request near its limit only in
+``held_error_reads``, ``held_error_writes`` and ``skid_abort_after_start``,
+where each reaches its limit exactly, and in most error tests no request
+follows the error at all. The ``read_limit_*`` tests bring the reads to the
+limit of 16 IDs in normal operation, but none of them meets an error or an
+ABORT there.

@@ -149,7 +149,11 @@ GB of the machine's 24 GB, so part of the run went to swap. The stages ran side
 by side and passed at lint 149 s, elab 154 s, formal 439 s, test 962 s,
 coverage 1,125 s and mutants 1,235 s, with 105 top-level tests in the list and
 103 of them under coverage. An earlier run on 99c7826 with the machine to
-itself took 729 s. Later commits change only documents.
+itself took 729 s. Later commits change only documents, apart from the harness
+change that added the three `read_limit_*` tests and the frame-end read check
+at the last rise of AWVALID. The list now holds 108 tests. The new tests and
+three existing ones ran with `make test-top`, and no `.ci/run` was made on
+that change.
 
 ### Layout
 
@@ -218,7 +222,7 @@ parts and utilizations (section "Synthesis and layout"), the glue wrappers
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are compared with the port and held to a floor, but not predicted, because the specification leaves the tile-cache geometry open. In every test the next frame's first request came 5 cycles after the interrupt, so only `counters_b2b_page_vary` (count closed 200 cycles after the interrupt) hands the port to the next frame before the close. Requests that meet in one cycle of the sequencer are checked only in `unit-regs` with stubs (test plan, section "Not covered").
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period. The census ring reads one column every two cycles at every level count and spends six cycles on the three pad steps of each row end, and `tmk_sel` and `tmk_post` also pace the engine there. Only 128 levels has a throughput target (design review, section "Line-buffer column registers").
-- Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, the check for outstanding reads at a normal frame end passes with a wide margin, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit. A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
+- Some harness checks are weaker than they look: the phantom sweeps rest on an argument and put at least one point inside the steps, and only `held_error_reads`, `held_error_writes` and `skid_abort_after_start` bring a request to the request-stop limit after an error or an ABORT. The three `read_limit_*` tests bring the reads to their own limit of 16 IDs in normal operation, in back-to-back frames with late, interleaved and reordered read data, and fail unless every frame has all 16 IDs in flight, but the last read bursts of each frame come with fewer in flight. The check for outstanding reads at a normal frame end is now also made at the last rise of AWVALID, a bound that follows from the specification's rules, and still passes with a margin of 2,373 to 18,376 cycles in the tests run, because the last source rows are read long before the output rows that need them are written (test plan, section "Reads at the limit and at the frame end"). A fault that ends the frame after the last burst of either plane instead of both was caught by no test in a scratch copy. Both planes take their last pixel in the same cycle and every earlier burst must be answered before the frame can end, so the two conditions can differ for a few cycles at most, which is argued, not proved (test plan, sections "Not covered" and "Frame end after both planes").
 - The block raises no AXI request before START, so an AXI handshake in the first cycle after reset is only offered by the memory, while the APB access in that cycle is made in every test. The split into bursts is checked against the specification but not predicted, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - No mutant row has been drawn from `tmk_pkg` yet, so the colour distance is reached only by m043, and the weight lookup and the burst-length function by no row (test plan, section "Mutants").
 - `tmk_cwgt` copies the fields between its step structs one by one, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
