@@ -110,6 +110,13 @@ def check_cover_points(logs, run):
             totals[key] += int(match.group(1))
         match = re.search(r"(\d+) reads outstanding at most", lines[0])
         most_reads = max(most_reads, int(match.group(1)) if match else 0)
+        limit = re.findall(r"^read limit cover: (\d+) AR handshakes .* in which (\d+) R beats interleaved and (\d+) "
+                           r"bursts completed ahead", text, re.MULTILINE)
+        if len(limit) != 1:
+            problems.append(f"{name}: {len(limit)} read limit cover lines in its log")
+        else:
+            for key, value in zip(("limit_reads", "limit_interleaved", "limit_reordered"), limit[0]):
+                totals[key] += int(value)
         errors_by_test[name] = int(re.search(fields["errors"], lines[0]).group(1))
         if name == "reset_port_mid_frame":
             queued = [int(n) for n in re.findall(r"(?:reads outstanding|waiting for data|waiting for an AW|"
@@ -120,6 +127,8 @@ def check_cover_points(logs, run):
         ("R beats of two bursts interleaved", totals["interleaved"] > 0),
         ("burst completing before an older one", totals["reordered"] > 0),
         (f"reads outstanding at once (most {most_reads} of 16)", most_reads >= 2),
+        ("all 16 read IDs in flight, with an R beat interleaved and a burst completing ahead of an older one then",
+         min(totals["limit_reads"], totals["limit_interleaved"], totals["limit_reordered"]) > 0),
         ("write burst ending on a 4 KB boundary inside a row, in each plane",
          min(totals["disparity_splits"], totals["confidence_splits"]) > 0),
         ("error response given in every err_* test",
