@@ -1717,7 +1717,13 @@ end, because the last source row feeds the last output row. In the six tests run
 last R beat came 2,373 to 18,376 cycles before the last rise of AWVALID, for
 example 6,061 cycles in frame 0 of ``read_limit_vertical_b2b`` (R beat 11,359
 cycles after START, AWVALID 17,420). No faulty block was run against the
-bound.
+bound. A fault planted in a scratch copy of the testbench wrapper, not of the
+RTL, raised one extra read with ID 15 after the handshake of the frame's last
+AW and hid its data from the block. Under ideal memory ``path_16x16_d16``
+then failed on the bound (R beat 1,459 cycles after START, last rise of
+AWVALID at 1,457), while the check at the rise of ``irq_o`` (1,462) passed.
+``REC_RD_BURSTS`` caught it too, because the read came from outside the
+block.
 
 Random draws
 ============
