@@ -1659,7 +1659,10 @@ so the reads run at the pace of the memory (in frame 0 of
 the first W beat 13,269). The random memory mode picks a ready burst for every
 beat, so the late data returns interleaved and out of order. Each frame must
 show all 16 IDs in flight, and the test must show interleaving and reordering
-in those cycles (see `Memory model`_).
+in those cycles (see `Memory model`_). The meshes alone already reach the
+limit. In a hand run of ``read_limit_vertical_b2b`` with ``--r-latency 1``
+the three frames had all 16 IDs in flight for 443 cycles in all, against
+9,234 cycles at 800.
 
 A frame that ends normally has no read outstanding, so the limit cannot span a
 frame end. What the tests show is a frame that uses every ID, ends, and hands
