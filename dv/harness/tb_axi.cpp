@@ -345,6 +345,8 @@ void AxiMemory::port_reset(bool asserted) {
     write_data_.clear();
     write_beats_done_ = 0;
     responses_.clear();
+    aw_cycles_.clear();
+    wlast_cycles_.clear();
     drive_ = AxiDrive();
     in_reset_ = true;
   } else if (in_reset_) {
@@ -815,6 +817,14 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
     }
   }
 
+  // The memory model's own check of AXI4: writes use one ID, so the B
+  // response shown now answers the oldest burst not yet answered, and it may
+  // come only in a cycle after that burst's AW handshake and WLAST handshake
+  if (s.b_valid && (aw_cycles_.empty() || wlast_cycles_.empty())) {
+    failures_.fail(cycle, format("memory model: BVALID before the %s handshake of its write burst",
+                                 aw_cycles_.empty() ? "AW" : "WLAST"));
+  }
+
   // Handshakes of this edge
   bool active = false;
   cover_.ar_stalls += s.reset_n && s.ar.valid && !s.ar.ready;
@@ -860,10 +870,14 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   }
   if (s.reset_n && s.aw.valid && s.aw.ready) {
     active = true;
+    aw_cycles_.push_back(cycle);
     accept_aw(s, cycle);
   }
   if (s.reset_n && s.w_valid && s.w_ready) {
     active = true;
+    if (s.w_last) {
+      wlast_cycles_.push_back(cycle);
+    }
     accept_w(s, cycle);
   }
   if (s.r_ready && drive_.r_valid) {
@@ -900,6 +914,11 @@ void AxiMemory::clock(const AxiSample& s, uint64_t cycle) {
   }
   if (s.b_ready && drive_.b_valid) {
     active = true;
+    if (!aw_cycles_.empty() && !wlast_cycles_.empty()) {
+      cover_.closest_b = std::min(cover_.closest_b, cycle - std::max(aw_cycles_.front(), wlast_cycles_.front()));
+      aw_cycles_.pop_front();
+      wlast_cycles_.pop_front();
+    }
     const Response& taken = responses_.front();
     if (taken.frame) {
       FrameTraffic& frame = *taken.frame;

@@ -241,6 +241,9 @@ struct AxiCover {
   uint64_t held_b_cycles = 0;
   // B responses whose due cycle the plane hold moved
   uint64_t plane_held_responses = 0;
+  // Fewest cycles from the later of the AW and the WLAST handshake of a burst
+  // to its B response
+  uint64_t closest_b = UINT64_MAX;
 };
 
 class AxiMemory {
@@ -445,6 +448,11 @@ class AxiMemory {
   uint64_t last_w_cycle_ = 0;
   // Cycle in which the AWVALID now up rose
   uint64_t aw_rise_cycle_ = 0;
+  // Cycles of the AW handshakes and of the WLAST handshakes of the write
+  // bursts not yet answered on B, oldest first, for the memory model's own
+  // check of the AXI4 order of B responses
+  std::deque<uint64_t> aw_cycles_;
+  std::deque<uint64_t> wlast_cycles_;
 };
 
 }  // namespace tb

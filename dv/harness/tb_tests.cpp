@@ -2960,9 +2960,11 @@ void Test::report_cover() {
               static_cast<unsigned long long>(c.error_responses), static_cast<unsigned long long>(c.held_ar_cycles),
               static_cast<unsigned long long>(c.held_r_cycles));
   std::printf("write cover: %llu write bursts not answered on B at most; cycles held by the test or a hold pattern "
-              "with AWVALID up %llu, with WVALID up %llu, with a B response due %llu\n",
+              "with AWVALID up %llu, with WVALID up %llu, with a B response due %llu; fewest cycles from the AW and "
+              "WLAST handshakes of a burst to its B response %s\n",
               static_cast<unsigned long long>(c.most_writes), static_cast<unsigned long long>(c.held_aw_cycles),
-              static_cast<unsigned long long>(c.held_w_cycles), static_cast<unsigned long long>(c.held_b_cycles));
+              static_cast<unsigned long long>(c.held_w_cycles), static_cast<unsigned long long>(c.held_b_cycles),
+              c.closest_b == UINT64_MAX ? "none" : std::to_string(c.closest_b).c_str());
   const RequestStop& stop = env_.request_stop();
   std::string stops;
   for (int kind = 0; kind < RequestStop::kKinds; ++kind) {
