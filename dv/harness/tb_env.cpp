@@ -243,6 +243,9 @@ void Env::watch_requests(const AxiSample& s, const AxiDrive& d, bool irq_rise) {
 
   // Events of this cycle
   auto add = [this](RequestStop::Kind kind) {
+    if (stop_events_.empty()) {
+      request_stop_.openings.push_back({kind, cycle_, axi.reads_outstanding()});
+    }
     stop_events_.push_back({kind, cycle_, false});
     ++request_stop_.events[kind];
   };

@@ -72,6 +72,16 @@ struct RequestStop {
   uint64_t events[kKinds] = {0, 0, 0};
   // Latest new request seen after an event of each kind, in cycles from the event
   int64_t latest[kKinds] = {-1, -1, -1};
+
+  // Events that met no earlier event since the last point a launch could
+  // follow, so that they are the ones that stop the requests, with the read
+  // bursts outstanding at the memory in their cycle
+  struct Opening {
+    Kind kind;
+    uint64_t cycle;
+    size_t reads;
+  };
+  std::vector<Opening> openings;
 };
 
 class Env {

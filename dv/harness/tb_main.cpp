@@ -29,10 +29,12 @@ void usage() {
       "  --width W --height H --ndisp D --scene KIND --chroma rendered|random --left-mesh KIND --right-mesh KIND\n"
       "  --shift ROWS\n"
       "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
-      "  row and left by one column)\n"
+      "  row and left by one column, fan: identity down to the middle node row, then a steep vertical shear)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --close-delay CYCLES (from each rise of irq_o to the close of the ended frame's traffic count)\n"
       "  --b-latency CYCLES (added to every B response) --r-latency CYCLES (added to every read burst)\n"
+      "  --stop-at-read-limit (every R error, B error or ABORT that stops the requests must meet all 16 read\n"
+      "  IDs in flight)\n"
       "  --hold-pattern aw|w|b:LOW/HIGH (held LOW cycles of every\n"
       "  LOW + HIGH), or b-disparity-last|b-confidence-last:CYCLES (the B response of that plane's last burst\n"
       "  held CYCLES longer)\n"
@@ -145,6 +147,8 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.b_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     } else if (a == "--r-latency") {
       o.r_latency = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (a == "--stop-at-read-limit") {
+      o.stop_at_read_limit = true;
     } else if (a == "--hold-pattern") {
       o.hold_patterns.push_back(value());
     } else if (a == "--reset-when") {

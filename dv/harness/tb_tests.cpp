@@ -104,6 +104,7 @@ struct Plan {
 // Meshes that the harness builds itself, on top of the model's kinds
 const char kMeshRowUp[] = "rowup";
 const char kMeshUpLeft[] = "upleft";
+const char kMeshFan[] = "fan";
 
 // Identity moved up by one source row, so output row 0 samples row -1 and is
 // outside, and every later row is inside. With left set it also moves left by
@@ -116,6 +117,27 @@ tmk::MeshGrid row_up_mesh(int width, int height, bool left = false) {
     for (int n = 0; n < mesh.nodes_x; ++n) {
       mesh.coords.push_back(1024 * n - (left ? 64 : 0));
       mesh.coords.push_back(1024 * m - 64);
+    }
+  }
+  return mesh;
+}
+
+// Identity down to the middle node row, then a vertical shear of 120 source
+// rows per node column. The first rectified rows below the middle sweep every
+// source row left across the width, so those rows are first read in one burst
+// of cache misses while the output of the upper half is being written. Most
+// of the rest of the frame samples the clamped last row.
+tmk::MeshGrid fan_mesh(int width, int height) {
+  constexpr int32_t kFanRowsPerColumn = 120;
+  tmk::MeshGrid mesh;
+  mesh.nodes_x = width / 16 + 1;
+  mesh.nodes_y = height / 16 + 1;
+  int middle = mesh.nodes_y / 2;
+  for (int m = 0; m < mesh.nodes_y; ++m) {
+    for (int n = 0; n < mesh.nodes_x; ++n) {
+      int32_t row = m <= middle ? 16 * m : 16 * middle + kFanRowsPerColumn * n;
+      mesh.coords.push_back(1024 * n);
+      mesh.coords.push_back(64 * row);
     }
   }
   return mesh;
@@ -705,14 +727,16 @@ Plan Test::make_plan(int index) {
   // A harness mesh is rendered as identity and replaced after rendering
   bool up_left[2] = {o_.left_mesh == kMeshUpLeft, o_.right_mesh == kMeshUpLeft};
   bool row_up[2] = {o_.left_mesh == kMeshRowUp || up_left[0], o_.right_mesh == kMeshRowUp || up_left[1]};
-  if ((!row_up[0] && !tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh)) ||
-      (!row_up[1] && !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh))) {
+  bool fan[2] = {o_.left_mesh == kMeshFan, o_.right_mesh == kMeshFan};
+  bool own_mesh[2] = {row_up[0] || fan[0], row_up[1] || fan[1]};
+  if ((!own_mesh[0] && !tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh)) ||
+      (!own_mesh[1] && !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh))) {
     env_.failures.fail(0, "unknown mesh kind " + o_.left_mesh + " or " + o_.right_mesh);
   }
-  if (row_up[0]) {
+  if (own_mesh[0]) {
     plan.scene.left_mesh = tmk::MeshKind::kIdentity;
   }
-  if (row_up[1]) {
+  if (own_mesh[1]) {
     plan.scene.right_mesh = tmk::MeshKind::kIdentity;
   }
   if (o_.randomize) {
@@ -736,6 +760,10 @@ Plan Test::make_plan(int index) {
       if (row_up[camera]) {
         *meshes[camera] = row_up_mesh(width, height, up_left[camera]);
         plan.mesh_names[camera] = up_left[camera] ? kMeshUpLeft : kMeshRowUp;
+      }
+      if (fan[camera]) {
+        *meshes[camera] = fan_mesh(width, height);
+        plan.mesh_names[camera] = kMeshFan;
       }
     }
   }
@@ -2975,6 +3003,29 @@ void Test::report_cover() {
   }
   std::printf("request stop (events, latest new AR or AW in cycles after one, the specification's last): %s\n",
               stops.c_str());
+  if (!stop.openings.empty()) {
+    size_t at_limit = 0;
+    size_t fewest = kReadIds;
+    for (const RequestStop::Opening& opening : stop.openings) {
+      at_limit += opening.reads == kReadIds;
+      fewest = std::min(fewest, opening.reads);
+    }
+    std::printf("request stop openings: %zu events stopped the requests, %zu of them with all %u read IDs in flight, "
+                "the fewest in flight %zu\n",
+                stop.openings.size(), at_limit, kReadIds, fewest);
+  }
+  if (o_.stop_at_read_limit) {
+    expect(!stop.openings.empty(), "read limit: no R error, B error or ABORT stopped the requests");
+    for (const RequestStop::Opening& opening : stop.openings) {
+      std::printf("request stop at the read limit: %s in cycle %llu with %zu of %u read IDs in flight\n",
+                  RequestStop::kNames[opening.kind], static_cast<unsigned long long>(opening.cycle), opening.reads,
+                  kReadIds);
+      expect(opening.reads == kReadIds,
+             format("read limit: the %s in cycle %llu came with %zu of %u read IDs in flight, all %u expected",
+                    RequestStop::kNames[opening.kind], static_cast<unsigned long long>(opening.cycle), opening.reads,
+                    kReadIds, kReadIds));
+    }
+  }
   if (c.error_responses > 0) {
     expect(stop.events[RequestStop::kReadError] + stop.events[RequestStop::kWriteError] > 0,
            "request stop: error responses were given, but none was handshaken");

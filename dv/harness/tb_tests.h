@@ -46,6 +46,9 @@ struct Options {
   // Cycles added to every B response's latency, and to every read burst's
   uint32_t b_latency = 0;
   uint32_t r_latency = 0;
+  // Every R error, B error or ABORT that stops the requests must come while
+  // all read IDs are in flight
+  bool stop_at_read_limit = false;
   // Channel holds, each CHANNEL:LOW/HIGH (aw, w or b held LOW cycles in every LOW + HIGH)
   std::vector<std::string> hold_patterns;
   // What the reset scenario waits for before the reset: w-owed, b-owed or aw-waiting
