@@ -49,7 +49,7 @@ One test can be run by hand, for example::
    * - ``--chroma``
      - ``rendered`` (default) or ``random``, which replaces the left chroma plane by random bytes (see `Weight checks`_)
    * - ``--left-mesh``, ``--right-mesh``, ``--shift``
-     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row) and ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside)
+     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row), ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside) and ``fan`` (the identity down to the middle node row, then a vertical shear of 120 source rows per node column, see `Reads at the limit and at the frame end`_)
    * - ``--memory``
      - ``ideal``, ``random`` or ``fixed`` (see below)
    * - ``--layout``
@@ -70,6 +70,8 @@ One test can be run by hand, for example::
      - Cycles added to every B response, and a repeating hold of AWREADY, WREADY or B, or a long hold of one output plane's last B response (see `Memory model`_)
    * - ``--r-latency``
      - Cycles added to the latency of every read burst, so that the block runs out of read IDs (see `Memory model`_)
+   * - ``--stop-at-read-limit``
+     - Every R error, B error or ABORT that stops the requests must come while all 16 read IDs are in flight (see `Reads at the limit and at the frame end`_)
    * - ``--starve-at``
      - ``ROW:CYCLES``, R withheld for that many cycles once the write beats reach output row ``ROW``, so that the engine runs dry. At the end of the stretch no W beat may have moved for 1,000 cycles (or the engine did not run dry and the test fails), and then no accepted or waiting AW may be owed W beats, because an AW is raised only once its burst is buffered
    * - ``--set``
@@ -257,6 +259,37 @@ burst only after it has seen WVALID of that burst, which AXI allows a
 subordinate to do. A block that waits for AWREADY before it drives W would hang
 here. In this mode AWREADY is also low in the first cycle after a port reset.
 
+The memory queues the B response of a burst only once its AW and every one of
+its W beats have been handshaken, with a latency of at least one cycle, and it
+decides what it drives in a cycle from the handshakes of the edges before that
+cycle. So it never shows a B response in or before the cycle of the AW
+handshake or the WLAST handshake of its burst, whether the W beats come before
+or after their AW. ``--b-latency``, the hold patterns, the plane hold and the
+``/b`` holds only delay responses, and a port reset drops them. The proof of
+`Frame end after both planes`_ assumes this rule of AXI4, so the memory model
+also checks it on itself at the port in every test (see `Checks in every
+test`_), and the ``write cover`` line prints the fewest cycles from the later
+of the two handshakes to the B response. It was 1 under ideal memory
+(``path_ideal_memory``, and a hand run with ``--aw-after-w``), 100 under the
+fixed mode (hand runs with and without ``--aw-after-w``) and 1 to 23 under the
+random mode without added B latency. The check never fired in the 20 tests run
+for it with ``make test-top`` (the six ``read_limit_*`` tests,
+``path_ideal_memory``, ``path_aw_after_w``, the five ``wr_*`` tests,
+``held_error_writes``, ``skid_abort_write_owed``, ``reset_port_b_owed``,
+``reset_port_w_mid_burst``, ``reset_abort_w_owed``, ``err_write_two_causes``
+and ``err_write_last_b``) nor in the hand runs. Two faults planted in a scratch
+copy of the harness show that it can fire. With the response queued once the
+last beat but one of a burst was stored, ``path_ideal_memory`` failed from its
+first write burst on with ``memory model: BVALID before the WLAST handshake of
+its write burst``. With a burst answered at its WLAST handshake while no AW was
+waiting for data, ``wr_hold_patterns`` failed with ``memory model: BVALID
+before the AW handshake of its write burst``, and the assertion of
+``tmk_post_write`` on a B response without an outstanding burst fired in the
+next cycle. Under the random mode the check did not fire on the first fault in
+``path_16x16_d16``, ``path_aw_after_w`` and ``wr_hold_patterns``, because the
+drawn latencies put every early response after the last beat anyway, and those
+tests failed on other checks of the planted copy.
+
 Checks in every test
 ====================
 
@@ -289,8 +322,10 @@ Checks in every test
      - every good frame, the second part only where START found the block idle (the ``frame`` scenario without ``--back-to-back``)
    * - A read of ``STATUS`` that shows IDLE finds the memory with nothing outstanding and no AR, AW or W valid up
      - harness, every read of ``STATUS``
-   * - No new AR or AW request later than the specification's last cycle after an R beat or B response with an error, or after an ABORT written while the memory model has a frame. A window closes at a reset, at the rise of ``irq_o`` and at a read of ``STATUS`` without BUSY, since a launch may follow each. Every test prints a ``request stop`` line with the events of each kind and the latest new request after one, and fails when it gave an error response or wrote an ABORT that the check did not see
+   * - No new AR or AW request later than the specification's last cycle after an R beat or B response with an error, or after an ABORT written while the memory model has a frame. A window closes at a reset, at the rise of ``irq_o`` and at a read of ``STATUS`` without BUSY, since a launch may follow each. Every test prints a ``request stop`` line with the events of each kind and the latest new request after one, and fails when it gave an error response or wrote an ABORT that the check did not see. The events that open a window, the first after a point where a launch may follow, are counted with the read bursts outstanding in their cycle
      - harness, every test with an error or an abort
+   * - A B response only in a cycle after the AW handshake and the WLAST handshake of its burst, which AXI4 requires of the memory. This is a check of the memory model on itself. Writes use one ID, so each B response shown belongs to the oldest burst not yet answered
+     - harness, every test
    * - Every APB access completes without wait states
      - harness
    * - No hang within a per-frame cycle limit or 100,000 cycles without an AXI handshake. On a hang the queues and the block's status are printed
@@ -1351,6 +1386,15 @@ uniqueness and margin tests stay off in it.
    * - ``read_limit_full_b2b_vary``
      - all but regs
      - The same meshes with read data 1,000 cycles late, over three back-to-back frames with new sizes and ranges, a random census, uniqueness ratio 20, confidence gain 1, the left-right check, the median and refinement
+   * - ``read_limit_error_read``
+     - path, mesh, errors
+     - SLVERR on the 30th read burst of a frame of ``read_limit_vertical_b2b``, whose first beat comes while all 16 read IDs are in flight (``--stop-at-read-limit``), with the next START pending. The failed frame's record and counters are checked, and the pending frame must match the model and reach the limit again
+   * - ``read_limit_error_write``
+     - path, mesh, errors
+     - SLVERR on the B response of the 23rd write burst, 64 by 64 pixels on the ``fan`` mesh with B responses 3,000 cycles late, so that the response comes while all 16 read IDs are in flight. Then a correct frame
+   * - ``read_limit_abort``
+     - regs, path, mesh, errors
+     - ABORT 0, 10, 20 and 30 cycles after the 30th AR handshake of a frame of ``read_limit_vertical_b2b``, each while all 16 read IDs are in flight, and each followed by a clean frame
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
@@ -1726,6 +1770,79 @@ frame end waited on a pile of B responses before the next frame launched.
      - 21 and 73, 22 and 73, 22 and 73
      - 3,224, 4,031 and 4,031
 
+The specification bounds the new requests after an R error, a B error and an
+ABORT (section "Errors and abort"). At the limit the read manager has no free
+ID, so a request can be waiting for one when the event comes, and an ID that
+comes free after the event must not carry it out past the bound.
+``read_limit_error_read``, ``read_limit_error_write`` and ``read_limit_abort``
+bring each event to the limit. With ``--stop-at-read-limit`` the harness takes
+every event that opens a request-stop window (the R beat or B response
+handshaken with the error, or the access phase of the ABORT write), counts the
+read bursts outstanding at the memory in that cycle, and fails with the event,
+its cycle and the count unless all 16 are in flight. The request-stop check of
+`Checks in every test`_ runs on the same events, and the records and counters
+are compared as in the other error tests.
+
+The vertical meshes reach the limit only at the start of a frame, while the
+block fetches the many source rows that its first rectified rows need, and long
+before the first W beat (in frame 0 of ``read_limit_vertical_b2b`` the last
+handshake that took the 16th ID came at about cycle 4,500 after START and the
+first W beat at 13,269). Later rows need about one new source row per plane,
+and the block then keeps two or three reads in flight. A hand run at 1,280 by
+32 with the vertical meshes and ``--r-latency 800`` had all 16 in flight only
+after its 16th to 18th of 1,661 read bursts, and one at 64 by 96 only up to its
+75th of 263. So no B response can meet the limit on these meshes, and
+``read_limit_error_write`` runs on the harness's ``fan`` mesh instead. It is
+the identity down to the middle node row and then shears the source by 120 rows
+per node column, so the first rectified rows below the middle sweep every
+source row left below it across the width. Those rows are read for the first
+time in one burst of misses while the output rows of the upper half are
+written, and B responses 3,000 cycles late keep the bursts of those rows open
+through it. At 64 by 64 the frame after the failed one had all 16 IDs in flight
+from its 112th to its 168th of 170 read bursts, for 3,318 cycles, the first W
+beat coming 22,039 cycles after START. Most of the rest of the frame samples
+the clamped last row, which the replicate policy keeps valid.
+
+.. list-table:: Events at the read limit (``make test-top``, the three tests)
+   :header-rows: 1
+
+   * - Test
+     - Event
+     - Read IDs in flight
+     - Latest new AR or AW after it
+     - Failed frame before its end
+   * - ``read_limit_error_read``
+     - SLVERR on the 30th read burst (``burst=29``), harness cycle 2,967
+     - 16
+     - none
+     - 50 AR, no AW
+   * - ``read_limit_error_write``
+     - SLVERR on the B response of the 23rd write burst (``burst=22``), harness cycle 36,014
+     - 16
+     - none
+     - 144 AR, 28 AW and 28 B
+   * - ``read_limit_abort``
+     - ABORT 0, 10, 20 and 30 cycles after the 30th AR handshake
+     - 16 at each
+     - none
+     - 30, 31, 31 and 35 AR, no AW
+
+No new request followed any of these events, although the remaining reads
+returned and freed their IDs while the frames drained. A hand run of the ABORT
+rounds on another seed (154) did see a new request in the cycle after one of
+its ABORTs, the last cycle that the specification allows.
+
+The error bursts and the ABORT points were chosen from hand runs before the
+tests were listed. SLVERR with ``burst=20``, ``25``, ``29`` and ``45`` met 16
+IDs on seeds 153 to 155, ``burst=35`` met 15 on two of them, ``burst=60`` met
+13 to 15 and ``burst=75`` two or three, which the check reported as failures.
+On the ``fan`` frame ``burst=20``, ``22`` and ``24`` of the writes met the
+limit on seeds 153 to 156, and ``burst=16`` and ``burst=28`` did not. ABORTs 0
+to 40 cycles after the 30th AR handshake met it on seed 154 and those 50 and 60
+cycles after met 15. The choice rests on the timing of this RTL, and a change
+of the block can move an event off the limit, which the tests then report as a
+failure.
+
 The specification states that a frame which ends normally has no read burst
 outstanding, because every read of the frame feeds its output. The check at the
 rise of ``irq_o`` comes after the last W beat, the B latency of the memory and
@@ -1817,6 +1934,8 @@ of its AW.
      - every frame test
    * - All 16 read IDs in flight, with an R beat interleaved and a burst completing ahead of an older one in those cycles
      - ``read_limit_*`` (checked in every frame), printed in every test
+   * - An R error, a B error and an ABORT that stop the requests while all 16 read IDs are in flight
+     - ``read_limit_error_read``, ``read_limit_error_write`` and ``read_limit_abort`` (checked), printed in every test with such an event
    * - W beat accepted before its AW
      - ``path_aw_after_w`` (checked). Printed only elsewhere, because there the block decides the order
    * - Write burst ending on a 4 KB boundary inside a row, counted for the disparity plane and for the confidence plane
@@ -2103,6 +2222,8 @@ its reason in ``formal/equiv/tmk_post_write_equiv.sv``. The shadow changes
 only at frame start and only to a set that passed the launch check, a B
 response comes only in a cycle after the AW handshake of its burst (AXI4), and
 a beat is popped only once its burst was taken (the packer's own assertion).
+The harness's memory model keeps the AXI4 rule and checks it on itself in
+every test (see `Memory model`_).
 The left-right check and the median are left out, and the pixel stream is
 free. Without the AXI4 rule the induction fails, and B responses in the cycle
 of their AW handshake make the fault visible (see `Frame end after both
@@ -2304,6 +2425,10 @@ before the last write burst. The request-stop check (section "Errors and abort"
 of the specification) sees a request near its limit only in
 ``held_error_reads``, ``held_error_writes`` and ``skid_abort_after_start``,
 where each reaches its limit exactly, and in most error tests no request
-follows the error at all. The ``read_limit_*`` tests bring the reads to the
-limit of 16 IDs in normal operation, but none of them meets an error or an
-ABORT there.
+follows the error at all. ``read_limit_error_read``, ``read_limit_error_write``
+and ``read_limit_abort`` bring an R error, a B error and an ABORT to the limit
+of 16 read IDs, but in them no new request follows the event at all, so none
+of them brings a request up to the stop limit while all IDs are in flight. Their
+error bursts and ABORT points were chosen from runs of this RTL, and the B
+error needs the harness's ``fan`` mesh, because on the vertical meshes no write
+burst is open while all 16 IDs are in flight.

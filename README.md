@@ -154,11 +154,15 @@ GB of the machine's 24 GB, so part of the run went to swap. The stages ran side
 by side and passed at lint 149 s, elab 154 s, formal 439 s, test 962 s,
 coverage 1,125 s and mutants 1,235 s, with 105 top-level tests in the list and
 103 of them under coverage. An earlier run on 99c7826 with the machine to
-itself took 729 s. Later commits change only documents, apart from the harness
-change that added the three `read_limit_*` tests and the frame-end read check
-at the last rise of AWVALID. The list now holds 108 tests. The new tests and
-three existing ones ran with `make test-top`, and no `.ci/run` was made on
-that change.
+itself took 729 s. Later commits change only documents, apart from two harness
+changes. The first added the three `read_limit_*` tests that hold all 16 read
+IDs in flight and the frame-end read check at the last rise of AWVALID. The
+second added three tests that meet an R error, a B error and an ABORT at that
+limit, the `fan` mesh and the memory model's check of its own B responses. The
+list now holds 111 tests. The three new tests, the three earlier
+`read_limit_*` tests and 14 write, error and reset tests that the B check
+touches most ran with `make test-top` after the second change, and no
+`.ci/run` was made on either change.
 
 ### Layout
 
@@ -235,7 +239,7 @@ whole-block area sum ("Layout area").
 - The two throughput strips run with the left-right check, the median and the uniqueness test off, as every basic-path test does, so the rate at the reset settings is measured only over a whole frame by `make full-frame` (test plan, section "Targets").
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period, because the census ring reads a column every two cycles with two-cycle pad steps and `tmk_sel` and `tmk_post` also pace it there. Only 128 levels has a throughput target (design document, section "Pixel period", and design review, section "Line-buffer column registers").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are held to a floor but not predicted, because the specification leaves the tile-cache geometry open. Only `counters_b2b_page_vary` delays the memory model's close of a frame past the next frame's first request, which elsewhere comes 5 cycles after the interrupt that closes it, and requests that meet in one cycle of the sequencer run only in `unit-regs` with stubs, because the harness cannot see the cycle a frame ends (test plan, section "Not covered").
-- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, and only three tests bring a request to the stop limit after an error or an ABORT. The `read_limit_*` tests hold all 16 read IDs in flight in every frame, but the last read bursts of a frame come with fewer, and the outstanding-read check at the last rise of AWVALID still passes with a margin of thousands of cycles (test plan, section "Reads at the limit and at the frame end"). A planted fault that ends the frame after either plane's last burst is caught by no test, because `make formal-equiv-frame-end` proves it equivalent within `tmk_post` under the AXI4 rule that a B response follows the AW handshake of its burst (test plan, sections "Not covered" and "Frame end after both planes").
+- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, and only three tests bring a request to the stop limit after an error or an ABORT. The `read_limit_*` tests hold all 16 read IDs in flight in every frame, but the last read bursts of a frame come with fewer, and the outstanding-read check at the last rise of AWVALID still passes with a margin of thousands of cycles. Three of them meet an R error, a B error and an ABORT with all 16 IDs in flight, but no new request follows those events, their bursts and points were chosen from runs of this RTL, and the B error runs on the harness's `fan` mesh, because on the vertical meshes no write burst is open while all 16 are in flight (test plan, section "Reads at the limit and at the frame end"). A planted fault that ends the frame after either plane's last burst is caught by no test, because `make formal-equiv-frame-end` proves it equivalent within `tmk_post` under the AXI4 rule that a B response follows the AW handshake of its burst, which the memory model keeps and checks on itself in every test (test plan, sections "Not covered", "Memory model" and "Frame end after both planes").
 - The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
