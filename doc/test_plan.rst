@@ -1825,7 +1825,8 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the two blocks where ordering and ownership
 matter most, the read tracker at its shipping size and the line-buffer ring at
-two small ones, and eqy on the mutant table rows that survive their tests (one
+three small ones and, for one property, at the aggregation ring's own size,
+and eqy on the mutant table rows that survive their tests (one
 of them still as a SymbiYosys miter). Every proof is unbounded. A proof that
 ends undecided or runs past its time limit fails the target. The prove and
 cover targets of ``formal/rd`` and ``formal/lbuf`` then print the engine, the
@@ -1877,6 +1878,27 @@ that run, and the target fails if they cannot be read.
      - smtbmc, steps 76 to 78
      - One whole frame, and a whole frame after a frame start or an abort that
        dropped words already in the ring
+   * - ``formal-lbuf-agg-prove``
+     - ``tmk_lbuf_ring`` in the shape of the aggregation ring (banks twice the
+       reach plus 2, row pad 0, frame pad equal to the reach) at 2 by 9 pixels
+       on 8 banks, window reach 3, frame pad 3, with a pixel period from 2 to 8
+       taken at each frame start, and words of one watched bit
+     - abc pdr
+     - The properties of ``formal-lbuf-prove`` except the frame bound, with a
+       running frame offered words and steps never going 4 cycles plus its
+       period above 2 without taking a word or a step
+   * - ``formal-lbuf-agg-cover``
+     - the same, with words and steps at full rate
+     - smtbmc, steps 52 to 54
+     - One whole frame, and a whole frame after a frame start or an abort that
+       dropped words already in the ring
+   * - ``formal-lbuf-agg-bound``
+     - ``tmk_lbuf_ring`` at the aggregation ring's 32 banks, window reach 15,
+       row pad 0 and frame pad 15, on 2 by 33 pixels
+     - smtbmc yices, k-induction at depth 184
+     - A frame at pixel period 2 offered words and steps in every cycle ends
+       within 180 cycles of its start. Every other assertion is removed
+       before the proof.
    * - ``formal-equiv-m022``, ``formal-equiv-m024``, ``formal-equiv-m027``,
        ``formal-equiv-m040``, ``formal-equiv-m041``
      - ``tmk_rd``, ``tmk_cwgt_census`` and ``tmk_hagg`` (its lanes as black
@@ -1934,20 +1956,62 @@ that is a free input at each frame start. A location that was never written in
 the current frame can therefore hold either epoch, and a read that returns it
 fails the window check on some input sequence.
 
+The aggregation tasks shrink each word to one bit, so that a bank location
+holds one bit of state instead of a whole tag. At each frame start the harness
+also takes a free watched row and column. The word written there is the epoch,
+and every other word is its complement. A read of the watched location must
+return the epoch, and reads of other locations are not checked. Every window
+row that clamps onto the watched row reads that row's bank, so one comparison
+covers the whole window. A read that returns a wrong word (another row's,
+another column's, an older frame's or one never written) fails on the input
+sequence that watches that location, with the epoch chosen against the stale
+word, so the check is as strong as the tag comparison. In a scratch copy of
+``tmk_lbuf_ring`` that writes each row into the next bank,
+``formal-lbuf-agg-prove`` failed the window check at step 11 and
+``formal-lbuf-agg-sim`` failed it in the first frame.
+
+The frame bound is split off for the aggregation ring. From a frame start at
+full rate the ring runs one fixed sequence whatever it held before, so the
+bound is k-inductive at a depth just above the frame length, and it needs only
+the control, because Yosys drops the banks and the word path once the other
+assertions are removed. ``formal-lbuf-agg-bound`` therefore proves it at the
+full size, which abc pdr did not manage for the other properties.
+
 The ring's properties are written twice in ``rtl/tmk_lbuf_ring.sv``, as
 concurrent assertions that run in ``unit-lbuf`` and every top-level test, and
 as immediate assertions in its ``FORMAL`` block for Yosys. The step order,
 window data and progress checks of the proof harness are also written as
 concurrent assertions, which ``formal-lbuf-sim`` and, at the census size,
-``formal-lbuf-census-sim`` run in Verilator for 200,000
-cycles of random resets, frame starts, aborts and stalls. In simulation
+``formal-lbuf-census-sim`` run in Verilator for 200,000 cycles of random
+resets, frame starts, aborts and stalls. ``formal-lbuf-agg-sim`` runs the
+harness of the aggregation tasks at the aggregation ring's own size (32 banks,
+reach 15, 2 by 33 pixels) for 1,000,000 cycles, with a random pixel period from
+2 to 8 and a random watched location at each frame start, and with frame starts
+ten times rarer, so that the longer frames still end. In simulation
 ``unit-lbuf`` checks the same steps and data against its behavioural model.
 
-The census-size ring proof did not converge at 3 columns in an hour. The
-aggregation ring (32 banks, reach 15, pixel periods up to 8), wider frames and
-pixel periods above 2 are checked only in simulation. The ring covers run at
-full rate and search only the last steps before their depth. A cover once
-reached stays reachable, so none is missed, but its trace is not the shortest.
+The census-size ring proof did not converge at 3 columns in an hour. At the
+aggregation ring's own size only the frame bound is proved, and only at pixel
+period 2, because a frame at period 8 takes 569 cycles instead of 179. The
+window, order and position properties there are simulated, and proved at 8
+banks and reach 3. That reduction keeps the row pad of 0, a frame pad equal to
+the reach, two banks more than the window and the wrap of the writer onto a
+bank still in use, but it leaves out the 5-bit bank index, the writer lead of
+17 rows and a window of 31 rows. Trials at pixel period 2 outside
+``make formal`` did not fit the three minutes of one core that we allow each
+new task: at 32 banks abc pdr had proved 9 of the 21 assertions after about 2
+minutes of CPU time, with the window still checked row by row, and at 16 banks,
+reach 7 and 2 by 17 pixels 20 of 21 after 4 minutes 16 seconds. Both were
+stopped. A bounded run at 32 banks (abc bmc3) reached depth 37 in about 100
+seconds, short of the 99 cycles from a frame start at full rate to the writer's
+first wrap, and was stopped as well. The barrel rotation of ``tmk_lbuf`` sits
+outside the ring, because the harness picks bank ``row mod Banks`` itself, so
+it is checked only by ``unit-lbuf`` (for example in its 16 by 48 frame). Wider
+frames are checked only in simulation.
+
+The ring covers run at full rate and search only the last steps before their
+depth. A cover once reached stays reachable, so none is missed, but its trace
+is not the shortest.
 
 The read-tracker proof assumes the port-reset rule of the specification, that a
 client holds a request until it is taken unless the frame aborts. The skid

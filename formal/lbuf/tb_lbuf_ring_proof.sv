@@ -8,11 +8,15 @@ module tb_lbuf_ring_proof #(
     parameter int unsigned Width       = 3,
     parameter int unsigned Height      = 5,
     parameter int unsigned Period      = 2,
+    parameter int unsigned MaxPeriod   = Period,
     parameter int unsigned FrameCycles = 43,
-    parameter int unsigned StallCycles = 4
+    parameter int unsigned StallCycles = 4,
+    parameter bit          Watch       = 1'b0,
+    // One frame start in this many cycles, one abort in three times as many
+    parameter int unsigned StartOdds   = 100,
+    parameter int unsigned Cycles      = 200000
 );
 
-  localparam int unsigned Cycles = 200000;
   localparam int unsigned FullRateCycles = (FrameCycles * 4 > 200) ? FrameCycles * 4 : 200;
 
   logic clk = 1'b0;
@@ -20,6 +24,9 @@ module tb_lbuf_ring_proof #(
   logic frame_start;
   logic frame_abort;
   logic epoch;
+  logic [3:0] period;
+  tmk_pkg::coord_t watch_row;
+  tmk_pkg::coord_t watch_column;
   logic word_valid;
   logic step_ready;
 
@@ -31,16 +38,21 @@ module tb_lbuf_ring_proof #(
       .Width      (Width),
       .Height     (Height),
       .Period     (Period),
+      .MaxPeriod  (MaxPeriod),
       .FrameCycles(FrameCycles),
-      .StallCycles(StallCycles)
+      .StallCycles(StallCycles),
+      .Watch      (Watch)
   ) u_proof (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .frame_start_i(frame_start),
-      .frame_abort_i(frame_abort),
-      .epoch_i      (epoch),
-      .word_valid_i (word_valid),
-      .step_ready_i (step_ready)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .frame_start_i (frame_start),
+      .frame_abort_i (frame_abort),
+      .epoch_i       (epoch),
+      .watch_row_i   (watch_row),
+      .watch_column_i(watch_column),
+      .period_i      (period),
+      .word_valid_i  (word_valid),
+      .step_ready_i  (step_ready)
   );
 
   always #5 clk = !clk;
@@ -55,6 +67,9 @@ module tb_lbuf_ring_proof #(
     frame_start = 1'b0;
     frame_abort = 1'b0;
     epoch = 1'b0;
+    period = 4'(Period);
+    watch_row = '0;
+    watch_column = '0;
     word_valid = 1'b0;
     step_ready = 1'b0;
     full_rate_left = 0;
@@ -65,12 +80,19 @@ module tb_lbuf_ring_proof #(
   always @(negedge clk) begin
     if (rst_n) begin
       frame_start <= ($urandom_range(
-          0, 99
+          0, StartOdds - 1
       ) == 0) || (!u_proof.running_q && $urandom_range(
           0, 7
       ) == 0);
-      frame_abort <= ($urandom_range(0, 299) == 0);
+      frame_abort <= ($urandom_range(0, 3 * StartOdds - 1) == 0);
       epoch <= 1'($urandom);
+      if (MaxPeriod > Period) begin
+        period <= 4'($urandom_range(Period, MaxPeriod));
+      end
+      if (Watch) begin
+        watch_row <= tmk_pkg::coord_t'($urandom_range(0, Height - 1));
+        watch_column <= tmk_pkg::coord_t'($urandom_range(0, Width - 1));
+      end
       if (full_rate_left != 0) begin
         full_rate_left <= full_rate_left - 1;
         word_valid <= 1'b1;

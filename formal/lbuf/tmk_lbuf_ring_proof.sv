@@ -2,25 +2,33 @@
 module tmk_lbuf_ring_proof
   import tmk_pkg::*;
 #(
-    parameter int unsigned Banks    = 4,
-    parameter int unsigned Reach    = 1,
-    parameter int unsigned RowPad   = 1,
-    parameter int unsigned FramePad = 2,
-    parameter int unsigned Width    = 3,
-    parameter int unsigned Height   = 5,
-    parameter int unsigned Period   = 2,
-    // A frame at full rate ends this many cycles after its start, and a ring
-    // offered words and ready for steps never goes this long without either
+    parameter int unsigned Banks       = 4,
+    parameter int unsigned Reach       = 1,
+    parameter int unsigned RowPad      = 1,
+    parameter int unsigned FramePad    = 2,
+    parameter int unsigned Width       = 3,
+    parameter int unsigned Height      = 5,
+    // Each frame takes its pixel period from Period to MaxPeriod
+    parameter int unsigned Period      = 2,
+    parameter int unsigned MaxPeriod   = Period,
+    // A frame at full rate and pixel period Period ends this many cycles
+    // after its start, and a ring offered words and ready for steps never
+    // goes this long, plus the period above Period, without either
     parameter int unsigned FrameCycles = 43,
     parameter int unsigned StallCycles = 4,
     // Whole frames in a row that the first cover asks for
-    parameter int unsigned CoverFrames = 2
+    parameter int unsigned CoverFrames = 2,
+    // Words carry one bit for a single watched location instead of a tag
+    parameter bit          Watch       = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic frame_start_i,
     input logic frame_abort_i,
     input logic epoch_i,
+    input coord_t watch_row_i,
+    input coord_t watch_column_i,
+    input logic [3:0] period_i,
     input logic word_valid_i,
     input logic step_ready_i
 );
@@ -32,7 +40,8 @@ module tmk_lbuf_ring_proof
   localparam int unsigned FrameEnd = Width + RowPad + FramePad - 1;
   localparam int unsigned StepColumnBits = $clog2(FrameEnd + 1);
   localparam int unsigned RunWidth = $clog2(FrameCycles + 1);
-  localparam int unsigned StuckWidth = $clog2(StallCycles + 1);
+  localparam int unsigned StuckWidth = $clog2(StallCycles + MaxPeriod - Period + 1);
+  localparam int unsigned TagWidth = Watch ? 1 : 1 + RowBits + ColumnWidth;
 
   function automatic tmk_cfg_t proof_cfg();
     tmk_cfg_t cfg = TmkDefaultCfg;
@@ -45,14 +54,18 @@ module tmk_lbuf_ring_proof
   // The epoch is a free bit taken at each frame start. A word left over from
   // an older frame or an unwritten location can then carry either value, so a
   // read that returns one fails the window check on some input sequence.
-  typedef struct packed {
-    logic                   epoch;
-    logic [RowBits-1:0]     row;
-    logic [ColumnWidth-1:0] column;
-  } tag_t;
+  // A tag is the epoch, row and column of its word. With Watch set, a word is
+  // the epoch at the watched location, itself free at each frame start, and
+  // its complement everywhere else. A read of the watched location that
+  // returns any other word then fails on the input sequence that watches it,
+  // so the check stays as strong while each bank location keeps one bit.
+  typedef logic [TagWidth-1:0] tag_t;
 
   // Word source in raster order
   logic                   epoch_q;
+  logic [            3:0] period_q;
+  logic [    RowBits-1:0] watch_row_q;
+  logic [ColumnWidth-1:0] watch_column_q;
   logic [    RowBits-1:0] in_row_q;
   logic [ColumnWidth-1:0] in_column_q;
   logic                   word_ready;
@@ -63,13 +76,19 @@ module tmk_lbuf_ring_proof
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q     <= 1'b0;
-      in_row_q    <= '0;
-      in_column_q <= '0;
+      epoch_q        <= 1'b0;
+      period_q       <= 4'(Period);
+      watch_row_q    <= '0;
+      watch_column_q <= '0;
+      in_row_q       <= '0;
+      in_column_q    <= '0;
     end else if (frame_start_i) begin
-      epoch_q     <= epoch_i;
-      in_row_q    <= '0;
-      in_column_q <= '0;
+      epoch_q        <= epoch_i;
+      period_q       <= (MaxPeriod > Period) ? period_i : 4'(Period);
+      watch_row_q    <= RowBits'(watch_row_i);
+      watch_column_q <= ColumnWidth'(watch_column_i);
+      in_row_q       <= '0;
+      in_column_q    <= '0;
     end else if (accept) begin
       if (in_column_q == ColumnWidth'(Width - 1)) begin
         in_column_q <= '0;
@@ -80,9 +99,12 @@ module tmk_lbuf_ring_proof
     end
   end
 
-  assign word.epoch  = epoch_q;
-  assign word.row    = in_row_q;
-  assign word.column = in_column_q;
+  if (Watch) begin : gen_watch_word
+    assign word = ((in_row_q == watch_row_q) && (in_column_q == watch_column_q)) ? epoch_q :
+        !epoch_q;
+  end else begin : gen_tag_word
+    assign word = {epoch_q, in_row_q, in_column_q};
+  end
 
   // Ring under proof
   tag_t   [Banks-1:0] rdata;
@@ -105,7 +127,7 @@ module tmk_lbuf_ring_proof
       .rst_ni       (rst_ni),
       .width_i      (coord_t'(Width)),
       .height_i     (coord_t'(Height)),
-      .period_i     (4'(Period)),
+      .period_i     (period_q),
       .frame_start_i(frame_start_i),
       .frame_abort_i(frame_abort_i),
       .word_i       (word),
@@ -160,27 +182,39 @@ module tmk_lbuf_ring_proof
     end
   end
 
-  // Window rows of the current step, clamped into the frame
-  logic [2*Reach:0] window_ok;
+  // Window rows of the current step, clamped into the frame. Every window row
+  // that clamps onto the watched row reads the watched row's bank, so with
+  // Watch set one comparison covers the whole window.
+  logic window_ok;
 
-  for (genvar j = 0; j <= 2 * Reach; j++) begin : gen_window
-    logic [RowBits:0] row;
-    tag_t             want;
+  if (Watch) begin : gen_watch_check
+    logic watch_seen;
 
-    always_comb begin
-      if (step_row + j < Reach) begin
-        row = '0;
-      end else if (step_row + j - Reach > Height - 1) begin
-        row = (RowBits + 1)'(Height - 1);
-      end else begin
-        row = (RowBits + 1)'(step_row + j - Reach);
+    assign watch_seen = (32'(watch_row_q) < Height) &&
+        (32'(watch_row_q) + Reach >= 32'(step_row)) &&
+        (32'(watch_row_q) <= 32'(step_row) + Reach) && (ColumnWidth'(step_col) == watch_column_q);
+    assign window_ok = !watch_seen || (rdata[watch_row_q[BankWidth-1:0]] == epoch_q);
+  end else begin : gen_tag_check
+    logic [2*Reach:0] row_ok;
+
+    for (genvar j = 0; j <= 2 * Reach; j++) begin : gen_window
+      logic [RowBits:0] row;
+
+      always_comb begin
+        if (step_row + j < Reach) begin
+          row = '0;
+        end else if (step_row + j - Reach > Height - 1) begin
+          row = (RowBits + 1)'(Height - 1);
+        end else begin
+          row = (RowBits + 1)'(step_row + j - Reach);
+        end
       end
+
+      assign row_ok[j] = (rdata[row[BankWidth-1:0]] ==
+                          {epoch_q, RowBits'(row), ColumnWidth'(step_col)});
     end
 
-    assign want.epoch = epoch_q;
-    assign want.row = RowBits'(row);
-    assign want.column = ColumnWidth'(step_col);
-    assign window_ok[j] = (rdata[row[BankWidth-1:0]] == want);
+    assign window_ok = &row_ok;
   end
 
   // Cycles since the frame start, and whether every cycle since then offered
@@ -204,6 +238,9 @@ module tmk_lbuf_ring_proof
   // Cycles of a running frame that offered a word and a ready step but moved
   // neither
   logic [StuckWidth-1:0] stuck_q;
+  logic [StuckWidth-1:0] stuck_limit;
+
+  assign stuck_limit = StuckWidth'(StallCycles) + StuckWidth'(period_q - 4'(Period));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,6 +292,9 @@ module tmk_lbuf_ring_proof
     if (first_q) begin
       assume (!rst_ni);
     end
+    if (MaxPeriod > Period) begin
+      assume ((period_i >= 4'(Period)) && (period_i <= 4'(MaxPeriod)));
+    end
   end
 
   always_comb begin
@@ -270,7 +310,7 @@ module tmk_lbuf_ring_proof
 
       // Every real step reads its whole window from its own rows and column
       if (step_valid && !step_pad) begin
-        assert (&window_ok);
+        assert (window_ok);
       end
 
       // No word is taken outside a running frame or beyond the frame
@@ -280,10 +320,10 @@ module tmk_lbuf_ring_proof
       end
 
       // Progress bounds
-      if (full_rate_q && (run_q >= RunWidth'(FrameCycles))) begin
-        assert (done_q);
+      if (full_rate_q && (period_q == 4'(Period)) && (run_q >= RunWidth'(FrameCycles))) begin
+        frame_bound : assert (done_q);
       end
-      assert (stuck_q < StuckWidth'(StallCycles));
+      assert (stuck_q < stuck_limit);
     end
   end
 
@@ -317,7 +357,7 @@ module tmk_lbuf_ring_proof
                    (step_last == expect_last))
   else $error("tmk_lbuf_ring_proof: step out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid && !step_pad |-> &window_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid && !step_pad |-> window_ok)
   else $error("tmk_lbuf_ring_proof: window read a wrong word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -325,10 +365,11 @@ module tmk_lbuf_ring_proof
   else $error("tmk_lbuf_ring_proof: word taken outside the frame");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   full_rate_q && (run_q >= RunWidth'(FrameCycles)) |-> done_q)
+                   full_rate_q && (period_q == 4'(Period)) && (run_q >= RunWidth'(FrameCycles)) |->
+                   done_q)
   else $error("tmk_lbuf_ring_proof: frame at full rate too slow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stuck_q < StuckWidth'(StallCycles))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stuck_q < stuck_limit)
   else $error("tmk_lbuf_ring_proof: no progress");
 `endif
 
