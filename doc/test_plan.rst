@@ -2004,10 +2004,13 @@ minutes of CPU time, with the window still checked row by row, and at 16 banks,
 reach 7 and 2 by 17 pixels 20 of 21 after 4 minutes 16 seconds. Both were
 stopped. A bounded run at 32 banks (abc bmc3) reached depth 37 in about 100
 seconds, short of the 99 cycles from a frame start at full rate to the writer's
-first wrap, and was stopped as well. The barrel rotation of ``tmk_lbuf`` sits
-outside the ring, because the harness picks bank ``row mod Banks`` itself, so
-it is checked only by ``unit-lbuf`` (for example in its 16 by 48 frame). Wider
-frames are checked only in simulation.
+first wrap, and was stopped as well. So was a trial of the frame bound at every
+pixel period on 8 banks, with the bound growing by 17 cycles a period step
+(k-induction to depth 154), after 2 minutes of CPU time in its base case at
+step 119. The barrel rotation of ``tmk_lbuf`` sits outside the ring, because
+the harness picks bank ``row mod Banks`` itself, so it is checked only by
+``unit-lbuf`` (for example in its 16 by 48 frame). Wider frames are checked
+only in simulation.
 
 The ring covers run at full rate and search only the last steps before their
 depth. A cover once reached stays reachable, so none is missed, but its trace

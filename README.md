@@ -132,7 +132,7 @@ frame at the reset settings shows the whole-frame rate with them on).
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and eight mutants proved equivalent (seven by eqy, one by a SymbiYosys miter) | every property proved | `make formal` |
-| Proofs, aggregation ring, each run by its own target outside the CI run above, on a machine shared with a layout and other runs (load 10 to 15 on 8 cores) | every property but the frame bound at 2x9 pixels on 8 banks with reach 3, row pad 0, frame pad 3 and any pixel period from 2 to 8, unbounded (abc pdr, 329 s, 103 s of CPU time); its three covers (a whole frame, and one after a frame start or an abort that dropped words) reached by step 52 (95 s, 43 s of CPU time); the frame bound at the aggregation ring's 32 banks and reach 15 on 2x33 pixels, 180 cycles at pixel period 2, unbounded (k-induction at depth 184, 111 s, 92 s of CPU time); the same harness at 32 banks in Verilator for 1,000,000 cycles, 2,020 frames ended | every property proved | `make formal` (`formal-lbuf-agg-prove`, `formal-lbuf-agg-cover`, `formal-lbuf-agg-bound`, `formal-lbuf-agg-sim`) |
+| Proofs, aggregation ring, each run by its own target outside the CI run above, on a machine shared with a layout and other runs (load 8 to 12 on 8 cores) | every property but the frame bound at 2x9 pixels on 8 banks with reach 3, row pad 0, frame pad 3 and any pixel period from 2 to 8, unbounded (abc pdr, 166 s, 103 s of CPU time); its three covers (a whole frame, and one after a frame start or an abort that dropped words) reached by step 52 (63 s, 37 s of CPU time); the frame bound at the aggregation ring's 32 banks and reach 15 on 2x33 pixels, 180 cycles at pixel period 2, unbounded (k-induction at depth 184, 72 s, 83 s of CPU time in two solvers); the same harness at 32 banks in Verilator for 1,000,000 cycles, 2,020 frames ended | every property proved | `make formal` (`formal-lbuf-agg-prove`, `formal-lbuf-agg-cover`, `formal-lbuf-agg-bound`, `formal-lbuf-agg-sim`) |
 | Mutant table of deliberate test bugs | 54 rows: 40 killed, 8 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants` |
 | Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` |
