@@ -35,12 +35,16 @@ $(addprefix formal-equiv-,$(filter-out $(EQUIV_MITER_ROWS),$(EQUIV_ROWS))): form
 	done
 	@echo "formal-equiv-$*: mutant proved equivalent to the original by eqy"
 
+EQUIV_SIZE_m014 := tmk_post_lr and its mutant at the shipping history and delay depth of 256
+
 $(addprefix formal-equiv-,$(EQUIV_MITER_ROWS)): formal-equiv-%:
 	@mkdir -p $(EQUIV_DIR)
 	python3 formal/equiv/mutate.py $* $(EQUIV_DIR)/$* --rename
 	$(EQUIV_PATHS) formal/equiv/$*.sby > $(EQUIV_DIR)/$*.sby
-	cd formal/equiv && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/equiv_$* $(abspath $(EQUIV_DIR))/$*.sby
-	@echo "formal-equiv-$*: mutant proved equivalent to the original by induction in a miter"
+	cd formal/equiv && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/equiv_$* \
+	  $(abspath $(EQUIV_DIR))/$*.sby > $(abspath $(BUILD))/formal/equiv_$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/equiv_$*.log; exit 1; }
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/equiv_$* "$(EQUIV_SIZE_$*)"
 
 # The frame-end fault of the test plan, which ends the frame once either plane
 # is done instead of both. It is no row of the mutant table, because that

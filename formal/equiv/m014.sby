@@ -1,18 +1,20 @@
-# m014 (reset value of x_q in tmk_post_lr): miter against the original,
-# unbounded proof by induction. The history and the delay FIFO are 16 entries
-# deep instead of the shipping 256, because the induction at 256 did not
-# finish in 20 minutes.
+# m014 (reset value of x_q in tmk_post_lr): miter against the original at the
+# shipping history and delay depth, unbounded proof by induction. The delay
+# RAM is mapped to registers, because with the RAM as an array the induction
+# takes several minutes.
 [options]
 mode prove
-depth 2
-timeout 1200
+depth 1
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -y rtl rtl/tmk_pkg.sv tmk_post_lr_mutant.sv tmk_post_lr_equiv.sv --top tmk_post_lr_equiv -G Depth=16
+read_slang -DSYNTHESIS -y rtl rtl/tmk_pkg.sv tmk_post_lr_mutant.sv tmk_post_lr_equiv.sv --top tmk_post_lr_equiv
 prep -top tmk_post_lr_equiv
+memory_map
+opt -fast
 
 [files]
 rtl ../../rtl
