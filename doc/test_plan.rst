@@ -2042,10 +2042,11 @@ wrote for that run, and the target fails if they cannot be read.
      - The mutant equals the original on every output from reset, where a
        payload counts only in the cycles its valid defines it
    * - ``formal-equiv-m014``
-     - ``tmk_post_lr`` at a history and delay depth of 16 (the induction at 256
-       did not finish in 20 minutes), with no left result before the first
-       frame start and equal starting contents in the storage without reset
-     - SymbiYosys miter, smtbmc k-induction
+     - ``tmk_post_lr`` at the shipping history and delay depth of 256, with no
+       left result before the first frame start and equal starting contents in
+       the storage without reset
+     - SymbiYosys miter, smtbmc bitwuzla 1-induction with the delay RAM mapped
+       to registers, 77 s and 1.2 GB beside a layout run
      - The mutant equals the original on every output in every cycle from
        reset. The invariant states that every register of the two copies
        agrees, except ``x_q`` before the first frame start, while the delay
@@ -2087,9 +2088,14 @@ written by ``formal/equiv/mutate.py`` from the row of the mutant table.
 
 m014 stays a miter. In eqy its invariant needs the control of the delay FIFO
 in one partition with ``x_q``, and abc pdr did not finish that partition in
-ten minutes at a depth of 16. The cache of m024 is kept at 2 KB to keep
-``make formal`` short. The same eqy proof passed once at the shipping 16 KB,
-outside ``make formal``, at about ten times the run time.
+ten minutes at a depth of 16. ``m014.sby`` maps the delay RAM to registers
+(``memory_map``) before the proof. Run by hand at the shipping depth with the
+RAM as an array, the same induction took 510 s.
+
+The cache of m024 is kept at 2 KB to keep ``make formal`` short. At the
+shipping 16 KB, ``make formal-equiv-m024`` passed in 540 s (275 s of processor
+time, 626 MB in its largest process) beside a layout run, against 32 s (23 s,
+126 MB) at 2 KB.
 
 The frame-end fault is no row of the mutant table, because that table holds
 only the rows that the script drew. ``mutate.py`` writes it from the file,

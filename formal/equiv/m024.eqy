@@ -1,7 +1,7 @@
 # m024 (no-hit default of hit_way in tmk_tcache_tag) at a 2 KB cache with the
 # shipping 4 ways and 64-byte lines, as the left tile cache instantiates the
-# stage. The shipping 16 KB passes too, at about ten times the run time, so
-# the smaller size only keeps make formal short.
+# stage. The shipping 16 KB passes too but takes minutes, so the smaller size
+# only keeps make formal short.
 [gold]
 read_slang -DSYNTHESIS -y rtl rtl/tmk_pkg.sv rtl/tmk_tcache_tag.sv formal/equiv/tmk_tcache_tag_env.sv --top tmk_tcache_tag_env -G CacheBytes=2048
 prep -top tmk_tcache_tag_env

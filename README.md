@@ -136,7 +136,7 @@ reset settings shows the whole-frame rate with them on).
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` (earlier tree) |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
-| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, two of them at reduced sizes) | every property proved | `make formal` |
+| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, one of them at a reduced size) | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 58 rows: 43 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
 | Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` (f06ad54) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` (f06ad54) |
@@ -227,7 +227,7 @@ whole-block area sum ("Layout area").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
 - The line-buffer ring is proved only at two small sizes, because the census-size proof did not converge at three columns in an hour, so the aggregation ring is checked only in simulation. The cover searches are bounded, and the read-tracker proof assumes that the clients and the memory keep their rules and leaves out the arbitration order between clients (test plan, section "Formal proofs").
-- Of the nine mutants proved equivalent, m014 and m024 are proved at reduced sizes, because the shipping size did not finish or would slow `make formal`, m027 and m040 only for the synthesized design, because only assertions read their logic, and m041 only at the shipping parameters. m065 is killed only by an assertion of `tmk_hagg` (test plan, sections "Formal proofs" and "Mutants").
+- Of the nine mutants proved equivalent, m024 is proved only at a 2 KB cache, because the shipping 16 KB took 540 s in `make formal-equiv-m024`, m027 and m040 only for the synthesized design, because only assertions read their logic, and m041 only at the shipping parameters. m065 is killed only by an assertion of `tmk_hagg` (test plan, sections "Formal proofs" and "Mutants").
 - The five mutant rows of `tmk_regs` (m058 to m062) come from a seed picked among 58 to 300 for the spread of its lines over the unit's behaviour, before any row ran, so they are a chosen draw rather than one drawn once as the requirements ask (test plan, section "Mutants").
 - Two of the six lines of `tmk_pkg` that the mutant draw offers have no row (the 4 KB comparison of the burst length and the weight code past the end of the table), because the draw of four package rows (m069 to m072) did not land on them (test plan, section "Mutants").
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
