@@ -10,8 +10,10 @@ disparity plane of 128 levels and an 8-bit confidence plane. Software drives it
 through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
-release candidate, because one sign-off check is not met yet: the layout of
-``tmk_lbuf``.
+release candidate, because the layout check is not met for two parts of the
+block: ``tmk_lbuf``, whose detailed routing has not closed, and the logic of
+``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes and parts,
+which has no layout.
 
 Tested configurations
 =====================
@@ -22,7 +24,8 @@ the fixed-point reference model. The tests cover frames of 16 by 16 to 1280 by
 96 and 16 by 800 (one 1280 by 800 frame outside CI) at every multiple of 16
 levels from 16 to 128, identity, radial, shifted and outside meshes, and memory
 with random latency of 1 to 160 cycles, READY drops and read data reordered and
-interleaved across IDs, as well as random census patterns and weight tables,
+interleaved across IDs, read data held up to 1,000 cycles with all 16 read IDs
+in flight, as well as random census patterns and weight tables,
 uniqueness ratios and margin floors of 0 to 255, back-to-back frames, aborts,
 AXI errors and resets in mid-frame (test plan, section "Tests").
 
@@ -54,7 +57,8 @@ were measured on that tree, whose RTL differs only inside assertions.
    "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
    "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at
-   two small sizes, nine mutants equivalent (two at reduced sizes), all
+   three small sizes and its frame bound at the aggregation ring's size, nine
+   mutants (one at a reduced size) and the frame-end fault equivalent, all
    unbounded", "``make formal``"
    "Mutant table", "every run row killed or proved, at most 2 waived", "58 rows, 43
    killed, 9 proved, 0 waived, 6 removed with their lines", "``make mutants``,
@@ -90,10 +94,10 @@ The README cites where each is described (section "Known issues").
 * The netlist test has no X propagation or timing, and the netlist reset check
   leaves the aggregation lanes unknown to fit in memory.
 * A frame start relies on an empty read path, which is checked but not proved.
-* The line-buffer ring is proved at small sizes only, because larger ones did
-  not converge, the cover searches are bounded, and the read-tracker proof
-  rests on assumptions.
-* Five mutant equivalences hold only at a reduced size, for synthesis or at
+* The line-buffer ring is proved at small sizes only, apart from the frame
+  bound of the aggregation ring, because larger proofs did not converge. The
+  cover searches are bounded, and the read-tracker proof rests on assumptions.
+* Four mutant equivalences hold only at a reduced size, for synthesis or at
   the shipping parameters, and m065 is killed only by an assertion.
 * Two package lines offered to the mutant draw have no row, and the draw seed
   of the five ``tmk_regs`` rows was chosen for the spread of their lines.

@@ -10,9 +10,11 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 
 This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
-results against the limits and the known issues in one page. The tree is a
-release candidate, because one sign-off check is not met yet: the layout of
-`tmk_lbuf` (see the known issues).
+results against the limits and the known issues. The tree is a release
+candidate, because the layout check of `make pnr` is not met for two parts of
+the block: `tmk_lbuf`, whose detailed routing has not closed, and the logic
+written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` outside their lanes and parts,
+which has no layout (see the known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -240,7 +242,7 @@ whole-block area sum ("Layout area").
 - The two throughput strips run with the left-right check, the median and the uniqueness test off, as every basic-path test does, so the rate at the reset settings is measured only over a whole frame by `make full-frame` (test plan, section "Targets").
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period, because the census ring reads a column every two cycles with two-cycle pad steps and `tmk_sel` and `tmk_post` also pace it there. Only 128 levels has a throughput target (design document, section "Pixel period", and design review, section "Line-buffer column registers").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are held to a floor but not predicted, because the specification leaves the tile-cache geometry open. Only `counters_b2b_page_vary` delays the memory model's close of a frame past the next frame's first request, which elsewhere comes 5 cycles after the interrupt that closes it, and requests that meet in one cycle of the sequencer run only in `unit-regs` with stubs, because the harness cannot see the cycle a frame ends (test plan, section "Not covered").
-- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, and only three tests bring a request to the stop limit after an error or an ABORT. The `read_limit_*` tests hold all 16 read IDs in flight in every frame, but the last read bursts of a frame come with fewer, and the outstanding-read check at the last rise of AWVALID still passes with a margin of thousands of cycles. Three of them meet an R error, a B error and an ABORT with all 16 IDs in flight, but no new request follows those events, their bursts and points were chosen from runs of this RTL, and the B error runs on the harness's `fan` mesh, because on the vertical meshes no write burst is open while all 16 are in flight (test plan, section "Reads at the limit and at the frame end"). A planted fault that ends the frame after either plane's last burst is caught by no test, because `make formal-equiv-frame-end` proves it equivalent within `tmk_post` under the AXI4 rule that a B response follows the AW handshake of its burst, which the memory model keeps and checks on itself in every test (test plan, sections "Not covered", "Memory model" and "Frame end after both planes").
+- Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, only three tests bring a request up to the stop limit after an error or an ABORT, the three events at the 16-ID read limit were placed from runs of this RTL, and the frame-end read check passes with a margin of thousands of cycles. The frame-end fault that no test catches is proved equivalent by `make formal-equiv-frame-end` under the AXI4 order of AW and B, which the memory model checks on itself (test plan, sections "Not covered", "Reads at the limit and at the frame end" and "Frame end after both planes").
 - The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
