@@ -106,7 +106,7 @@ At the throughput limit of 8.5 cycles per output pixel (section "Throughput
 and latency") a 1280 by 800 frame takes 8.7 M cycles, so 30 frames per second
 need at least 261 MHz, and at 400 MHz a frame takes 21.8 ms. One frame with
 radial meshes and random memory latency took 8.07 cycles a pixel, which is
-48.4 frames per second at 400 MHz (``make full-frame``, on f06ad54).
+48.4 frames per second at 400 MHz (``make full-frame``).
 
 ``rst_ni`` is active low. Its assertion is asynchronous, and its release must
 be synchronous to ``clk_i``, because the block does not synchronize it. The

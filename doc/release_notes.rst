@@ -53,7 +53,7 @@ were measured on that tree, whose RTL differs only inside assertions.
    each", "-0.14 and +0.02 points", "``make test`` (``accuracy_320x240_d64``)"
    "One 1280 by 800 frame at 128 levels, reset settings, radial meshes, random
    memory", "0 differing pixels, 30 frames per second at 400 MHz", "0 of 1,024,000,
-   8.07 cycles a pixel, 48.4 frames per second", "``make full-frame`` (f06ad54)"
+   8.07 cycles a pixel, 48.4 frames per second", "``make full-frame``"
    "Lines and branches reached per unit", "90%", "100% of lines and of branches", "``make coverage``"
    "Cover bins of the test plan", "every bin", "34 of 34", "``make coverage``"
    "Proofs", "every property proved", "read tracker at sixteen IDs, line-buffer ring at

@@ -109,9 +109,9 @@ Large inputs are rendered at run time by the harness.
 Every figure below was measured by the make target named in its row. The rows
 of `make test`, `make coverage`, `make formal` and `make mutants` come from the
 `.ci/run` of 26520b0 described below, except the mutant rows m069 to m072 and
-the proof of m069, which were drawn later and run on their own. Those of `make
-synth`, `make netlist-x`, `make netlist-test` and `make full-frame` come from a
-clone of f06ad54.
+the proof of m069, which were drawn later and run on their own. The row of
+`make full-frame` comes from a clone of this tree's RTL (e12ae3a), and those of
+`make synth`, `make netlist-x` and `make netlist-test` from a clone of f06ad54.
 Its RTL differs from this tree's only inside the assertion blocks of three
 files (43cfaf6), which synthesis does not read. The rows of `make
 model-accuracy`, `make model-tuning` and `make synth UNIT=<module>` come from
@@ -128,7 +128,7 @@ reset settings shows the whole-frame rate with them on).
 | The same with a mesh moving sources up to 40 rows | 7.97 | 10 | `make test` (`mesh_throughput_vertical`) |
 | Interleaving under the two strips: R beats interleaved across IDs, and bursts completed ahead of an older one | 2,282 and 288 of 5,081 bursts, and 2,865 and 332 of 7,138 bursts | at least one interleaved beat per 16 bursts, and one burst ahead of an older one | `make test` (the two strips) |
 | Whole-frame cycles per pixel, 1280x96, and latency from START to the first W beat | 8.57, 77,702 cycles | none | `make test` (`path_throughput_identity`) |
-| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,374 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` (f06ad54) |
+| One 1280x800 frame at 128 levels at the reset settings, radial meshes on both cameras, random memory latency of 1 to 160 cycles with READY drops: pixels differing from the model, cycles from reset to the end of the test, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (114,119 invalid in the model at `UNIQUENESS` 0x0010), 8,268,374 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame` |
 | Bit-exactness against the fixed-point model | 0 mismatching pixels in every compared frame of the list | 0 | `make test` |
 | Refined pixels more than 1/16 pixel off a double-precision parabola | 0 of 7,357 (largest error 0.031 pixel) | 0 | `make test` (`refine_parabola`) |
 | Accuracy, 320x240, 64 levels, accuracy scene set pooled, reset settings (`UNIQUENESS` 0x0010): valid non-occluded pixels more than one level off | 5.26% (slanted 0.42%, steps 0.46%, periodic 14.22%, flat 5.93%); double model 5.40% (0.45%, 0.50%, 14.49%, 6.16%) | 6%; double model + 1 point | `make test` (`accuracy_320x240_d64`) |
