@@ -108,8 +108,7 @@ Large inputs are rendered at run time by the harness.
 
 Every figure below was measured by the make target named in its row. The rows
 of `make test`, `make coverage`, `make formal` and `make mutants` come from the
-`.ci/run` of 26520b0 described below, except the mutant rows m069 to m072 and
-the proof of m069, which were drawn later and run on their own. The row of
+`.ci/run` of 3fa1c14 described below. The row of
 `make full-frame` comes from a clone of this tree's RTL (e12ae3a), and those of
 `make synth`, `make netlist-x` and `make netlist-test` from a clone of f06ad54.
 Its RTL differs from this tree's only inside the assertion blocks of three
@@ -138,8 +137,7 @@ reset settings shows the whole-frame rate with them on).
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` (earlier tree) |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
-| Proofs | read tracker at sixteen IDs, line-buffer ring at 3x5 pixels on 4 banks and at 2x9 pixels on 8 banks with reach 3, all unbounded, and nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, one of them at a reduced size) | every property proved | `make formal` |
-| Proofs, aggregation ring, each run by its own target outside the CI run above, on a machine shared with a layout and other runs (load 8 to 12 on 8 cores) | every property but the frame bound at 2x9 pixels on 8 banks with reach 3, row pad 0, frame pad 3 and any pixel period from 2 to 8, unbounded (abc pdr, 166 s, 103 s of CPU time); its three covers (a whole frame, and one after a frame start or an abort that dropped words) reached by step 52 (63 s, 37 s of CPU time); the frame bound at the aggregation ring's 32 banks and reach 15 on 2x33 pixels, 180 cycles at pixel period 2, unbounded (k-induction at depth 184, 72 s, 83 s of CPU time in two solvers); the same harness at 32 banks in Verilator for 1,000,000 cycles, 2,020 frames ended | every property proved | `make formal` (`formal-lbuf-agg-prove`, `formal-lbuf-agg-cover`, `formal-lbuf-agg-bound`, `formal-lbuf-agg-sim`) |
+| Proofs | 23 targets, all unbounded: the read tracker at sixteen IDs; the line-buffer ring at 3x5 pixels on 4 banks, at 2x9 pixels on 8 banks with reach 3, and in the aggregation ring's shape (row pad 0, frame pad equal to the reach) at 2x9 pixels on 8 banks with reach 3 and any pixel period from 2 to 8, with its frame bound at the aggregation ring's own 32 banks and reach 15; nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, m024 at a reduced size); the frame-end fault of `tmk_post_write` proved equivalent by a SymbiYosys miter | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 58 rows: 43 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
 | Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` (f06ad54) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` (f06ad54) |
@@ -151,21 +149,16 @@ reset settings shows the whole-frame rate with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
-`.ci/run` passed on a clean clone of 26520b0 with an empty HOME in 1,235 s,
-beside the detailed routing of the third `tmk_lbuf` layout, which held 16 to 21
-GB of the machine's 24 GB, so part of the run went to swap. The stages ran side
-by side and passed at lint 149 s, elab 154 s, formal 439 s, test 962 s,
-coverage 1,125 s and mutants 1,235 s, with 105 top-level tests in the list and
-103 of them under coverage. An earlier run on 99c7826 with the machine to
-itself took 729 s. Later commits change only documents, apart from two harness
-changes. The first added the three `read_limit_*` tests that hold all 16 read
-IDs in flight and the frame-end read check at the last rise of AWVALID. The
-second added three tests that meet an R error, a B error and an ABORT at that
-limit, the `fan` mesh and the memory model's check of its own B responses. The
-list now holds 111 tests. The three new tests, the three earlier
-`read_limit_*` tests and 14 write, error and reset tests that the B check
-touches most ran with `make test-top` after the second change, and no
-`.ci/run` was made on either change.
+`.ci/run` passed on a clean clone of 3fa1c14 with an empty HOME in 1,581 s.
+It ran beside the last steps of the `tmk_lbuf` layout, whose detailed routing
+held 17 to 20 GB of the machine's 24 GB when the run began, so part of it went
+to swap. The stages ran side by side and passed at lint 265 s, elab 261 s,
+formal 985 s, test 1,205 s, coverage 1,391 s and mutants 1,581 s, with 111
+top-level tests in the list and 109 of them under coverage. An earlier run on
+99c7826 with the machine to itself took 729 s, before the proofs of the
+aggregation ring and the frame-end fault, the shipping-size proof of m014, the
+four package mutant rows and six top-level tests were added. Later commits
+change only documents.
 
 ### Layout
 
