@@ -576,8 +576,8 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 987,965.2 plus four times ``tmk_lbuf``
 
 The sum is not formed while ``tmk_lbuf`` has no passing layout. With the area
-that the flow's synthesis gives ``tmk_lbuf`` in its third attempt (236,109.5
-um2) in place of its layout it would be 483,101 um2 for one instance, against
+of its fourth attempt (240,501.5 um2), which is routed but misses hold, it
+would be 487,492.8 um2 for one instance and 1,949,971.2 um2 for four, against
 457,351 um2 for the whole design after ``make synth`` before buffering. The outlines of the 104 macros of
 ``tmk_lbuf`` alone take 231,769.0 um2. Like
 the layout rows, every term counts logic cells and macros without fill, tap
@@ -870,9 +870,9 @@ from the other units it passes.
 Layout runs
 -----------
 
-``tmk_lbuf`` has no passing layout after three attempts (``make pnr
-PNR_UNIT=tmk_lbuf`` on 6f751cb, on 39982b4 and on 56664ba with the floorplan of
-8bcf001). The flow's synthesis gives
+``tmk_lbuf`` has no passing layout after four attempts (``make pnr
+PNR_UNIT=tmk_lbuf`` on 6f751cb, on 39982b4, and twice on 56664ba with the
+floorplan of 8bcf001). The flow's synthesis gives
 53,249 cells and its 104 macros (234,731 um2, almost all of it macro area),
 and the die at 60% is 631 um square. In the first attempt the resizer buffered
 long nets along routes that cross the 166 um tall macros of the aggregation
@@ -912,10 +912,36 @@ after its first iteration, which took 72 minutes at 21 GB with four threads,
 most of them on M2 (end-of-line keep-out, spacing and shorts between the cells
 in the channels), and had 3,265 at 80% of its second iteration, after 2 hours
 27 minutes in all. It was stopped there, because the routing would not have
-finished in the time the run had. The cells
-along the channels may need more room (a lower placement density or wider
-channels) before the router can close. ``make synth`` on the registered
-columns gives ``tmk_lbuf`` a worst slack of +1,506.5 ps.
+finished in the time the run had. ``make synth`` on the registered columns
+gives ``tmk_lbuf`` a worst slack of +1,506.5 ps.
+
+The fourth attempt took up the third's run folder at its global routing and
+ran the rest of the flow alone on the machine, with six threads. Detailed
+routing repeated the first two iterations (15,883 violations after the first,
+1,294 after the second, an hour each) and then closed quickly: 776 after the
+third, 18 after the fourth and none after the seventh, 2 hours 17 minutes in
+all at a peak of 20 GB. The whole flow from global routing took 9,922 s. Every
+net is routed with 0 DRC violations, and the unit has 81,183 cells and its 104
+macros (240,502 um2, 51.1% of the core). Setup is met with +244.4 ps at WC and
++1,038.2 ps at BC, and hold with +50.0 ps at WC, but hold misses at BC by
+85.5 ps on 367 endpoints (−14,972.5 ps in total). The failing paths run from
+the hold registers of the aggregation banks to the aggregation column
+register, through the bank selection. The clock tree, built around the macro
+columns, reaches the column register about 300 ps after the bank registers
+(948 against 636 ps on the worst path at BC), and the flow repairs hold only
+at the clock tree, on estimated wires with a margin of 20 ps, because the
+repair after global routing is skipped for every unit (``SKIP_INCREMENTAL_REPAIR``
+in ``syn/pnr/config.mk``). The routed wires took away more than that margin. A
+fifth attempt would give this unit a hold margin of about 150 ps at the clock
+tree, or its repair after global routing, and then needs the same four hours
+of routing.
+
+A reduced size would not make the routing smaller. The frame width is the
+only size that the configuration can shrink, because the bank counts, the
+column heights and the word widths follow from ``tmk_pkg``. At a width of 256
+the RAM wrapper still tiles the banks with 104 macros, and the flow's
+synthesis of a scratch wrapper, which is not in the tree, gave 58,341 cells
+with about 96% of the full unit's nets.
 
 ``tmk_post_median`` missed hold at BC by 7.2 ps on its first attempt and passed
 on its second, with the hold margin of the clock-tree repair. The first run of

@@ -11,7 +11,7 @@ through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
 release candidate, because the layout check is not met for two parts of the
-block: ``tmk_lbuf``, whose detailed routing has not closed, and the logic of
+block: ``tmk_lbuf``, which misses hold at the fast corner, and the logic of
 ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes and parts,
 which has no layout.
 
@@ -68,8 +68,8 @@ were measured on that tree, whose RTL differs only inside assertions.
    um2, +967.8 ps, 0 paths", "``make synth`` (f06ad54)"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
    setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
-   ``tmk_lbuf`` missed in three attempts. The third met setup and hold after the
-   clock tree and was stopped in detailed routing with 3,265 violations left", "``make
+   ``tmk_lbuf`` missed in four attempts. The fourth routed with 0 violations and
+   +244.4 ps of setup slack at WC, and missed hold at BC by 85.5 ps", "``make
    pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
    output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``
@@ -84,8 +84,9 @@ Known issues
 
 The README cites where each is described (section "Known issues").
 
-* ``tmk_lbuf`` misses the layout check after three attempts, so the
-  whole-block area is not formed.
+* ``tmk_lbuf`` misses the layout check after four attempts, the best routed
+  with 0 DRC violations and +244.4 ps of setup slack but 85.5 ps short of hold
+  at BC, so the whole-block area is not formed.
 * The logic of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes
   and parts has no layout, because it has no module of its own.
 * The passing layouts ran on earlier trees and stand for this one by argument.

@@ -12,7 +12,7 @@ This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues. The tree is a release
 candidate, because the layout check of `make pnr` is not met for two parts of
-the block: `tmk_lbuf`, whose detailed routing has not closed, and the logic
+the block: `tmk_lbuf`, which misses hold at the fast corner, and the logic
 written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` outside their lanes and parts,
 which has no layout (see the known issues).
 
@@ -186,6 +186,7 @@ no layout.
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration, 3,265 at 80% of the second | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
+| `tmk_lbuf` (with its 104 macros), fourth attempt, the third's global routing routed alone on the machine | 81,183 | 240,502 | 51.1% | +244.4 | −85.5 (367 endpoints) | 0 | fail (hold) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
@@ -220,7 +221,7 @@ whole-block area sum ("Layout area").
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after three attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The third attempt, with registered columns and banks placed by hand, met setup and hold after the clock tree and was stopped in detailed routing with 3,265 violations left (integration guide, section "Layout runs").
+- `tmk_lbuf` misses the layout check after four attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The best, the fourth, routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin (integration guide, section "Layout runs").
 - The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves (about 7,200, 4,200 and 2,200 cells) has no layout, because it has no module of its own and the package, which fixes their widths from the default configuration, keeps the units from being laid out whole at a reduced size (integration guide, section "Glue wrappers").
 - Every passing layout ran on an earlier tree and stands for this one by argument, not by a new run, because the source files of its unit are unchanged or differ only inside assertions. Two tile-cache parts also rest on an equivalence run that no make target repeats, and the package has gained fields since some of the runs (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
