@@ -139,10 +139,9 @@ identity casts in parameterized code. Each waiver sits in
 ``rtl/lint_waivers.vlt``, in ``rtl/lint_slang.f`` or at its line in the RTL,
 with its reason beside it.
 
-An earlier ``.ci/run`` on ec76600, whose RTL and tests are those of 99c7826,
-took 2,559 s beside a layout run, ``make synth``, a full frame and a netlist
-build, and gave the same results as the run on 99c7826 that the README
-reports.
+The README gives the stage times of the latest ``.ci/run`` (section
+"Results"). Beside a layout run the stages take about twice as long as with
+the machine to itself.
 
 The targets below run outside CI. ``make synth`` and ``make pnr`` are
 described in the integration guide, section "Synthesis and layout".
