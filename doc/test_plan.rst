@@ -140,8 +140,7 @@ identity casts in parameterized code. Each waiver sits in
 with its reason beside it.
 
 The README gives the stage times of the latest ``.ci/run`` (section
-"Results"). Beside a layout run the stages take about twice as long as with
-the machine to itself.
+"Results").
 
 The targets below run outside CI. ``make synth`` and ``make pnr`` are
 described in the integration guide, section "Synthesis and layout".
