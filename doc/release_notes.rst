@@ -82,46 +82,35 @@ were measured on that tree, whose RTL differs only inside assertions.
 Known issues
 ============
 
-The README cites where each is described (section "Known issues").
+The README lists each known issue with its reason and where it is described
+(section "Known issues"). In short:
 
-* ``tmk_lbuf`` misses the layout check after four attempts, the best routed
-  with 0 DRC violations and +244.4 ps of setup slack but 85.5 ps short of hold
-  at BC, so the whole-block area is not formed.
-* The logic of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes
-  and parts has no layout, because it has no module of its own.
-* The passing layouts ran on earlier trees and stand for this one by argument.
-* The whole-design timing has no placement or hold check, because the block
-  exceeds one layout run.
-* The netlist test has no X propagation or timing, and the netlist reset check
-  leaves the aggregation lanes unknown to fit in memory.
-* A frame start relies on an empty read path, which is checked but not proved.
-* The line-buffer ring is proved at small sizes only, apart from the frame
-  bound of the aggregation ring, because larger proofs did not converge. The
-  cover searches are bounded, and the read-tracker proof rests on assumptions.
-* Four mutant equivalences hold only at a reduced size, for synthesis or at
-  the shipping parameters, and m065 is killed only by an assertion.
-* Two package lines offered to the mutant draw have no row, and the draw seed
-  of the five ``tmk_regs`` rows was chosen for the spread of their lines.
-* Coverage excludes nine points with reasons and leaves out the throughput
-  strips to save time.
-* Lint waives six warning rules, each with its reason.
-* The throughput strips run as basic-path tests, with the left-right check,
-  the median and the uniqueness test off.
-* At 32 levels or fewer, where no target applies, the engine runs slightly
-  slower than one pixel per period.
-* Tile-cache line fetches are not predicted, because the specification leaves
-  the cache geometry open, and early frame handovers and same-cycle sequencer
-  requests are aimed at only by one test and a unit testbench.
-* Some harness checks are weaker than they look, and a fault that ends a frame
-  after either plane's last burst is caught by no test, because it is proved
-  equivalent under the AXI4 order of AW and B.
-* The AXI handshake in the first cycle after reset is only offered by the
-  memory, because the block raises nothing before START.
-* The column-cyclic horizontal window leaves its lane no smaller, and its
-  power saving was not measured.
-* ``tmk_cwgt``, ``tmk_post_write`` and ``tmk_tcache`` rely on rules that only
-  lint, an assertion or elaboration enforces, and ``tmk_cwgt_hweight`` has no
-  valid of its own.
-* The layout wrappers repeat unit constants that no check keeps equal.
-* The 6% accuracy limit counts only valid pixels, as the specification defines
-  it, and a count with invalid pixels would miss it.
+* Layout. ``tmk_lbuf`` misses the layout check after four attempts, the best
+  routed with 0 DRC violations and +244.4 ps of setup slack but 85.5 ps short
+  of hold at BC, and the logic of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel``
+  outside their lanes and parts has no layout, so the whole-block area is not
+  formed. The passing layouts ran on earlier trees and stand by argument, the
+  whole-design timing has no placement or hold check, and the layout wrappers
+  repeat unit constants that no check keeps equal.
+* Netlist runs. The netlist test has no X propagation or timing, and the reset
+  check leaves the aggregation lanes unknown to fit in memory.
+* Proofs. The line-buffer ring is proved at small sizes only, apart from the
+  aggregation ring's frame bound, the cover searches are bounded, the
+  read-tracker proof rests on assumptions, and a frame start relies on an
+  empty read path, which is checked but not proved.
+* Mutants. Four equivalences hold only at a reduced size, for synthesis or at
+  the shipping parameters, m065 is killed only by an assertion, two package
+  lines have no row, and the seed of the five ``tmk_regs`` rows was chosen.
+* Tests. Coverage excludes nine points and the throughput strips, lint waives
+  six rules, each with its reason, the strips run with the left-right check,
+  the median and the uniqueness test off, tile-cache line fetches are not
+  predicted, some harness checks are weaker than they look, and the first
+  cycle after reset sees no AXI request from the block.
+* Design. At 32 levels or fewer the engine runs slightly slower than one pixel
+  per period (no target applies there), the column-cyclic window leaves its
+  lane no smaller and its power was not measured, ``tmk_cwgt``,
+  ``tmk_post_write`` and ``tmk_tcache`` rely on rules that only lint, an
+  assertion or elaboration enforces, and ``tmk_cwgt_hweight`` has no valid of
+  its own.
+* Accuracy. The 6% limit counts only valid pixels, as the specification
+  defines it, and a count with invalid pixels would miss it.
