@@ -91,6 +91,11 @@ ifeq ($(UNIT),tmk_lbuf)
 export DIE_AREA = 0 0 630 752
 export CORE_AREA = 1.08 1.08 628.92 750.92
 export MACRO_PLACEMENT_TCL = $(TMK_ROOT)/syn/pnr/tmk_lbuf_macros.tcl
+# The routed clock reaches the column registers up to about 300 ps after the
+# bank hold registers that feed them, and the routed wires took the fourth
+# attempt about 105 ps below its clock-tree hold slack at BC. The clock-tree
+# repair of this unit therefore fixes hold to 150 ps.
+export HOLD_SLACK_MARGIN = 150
 endif
 
 # A die given by its area takes no utilization
@@ -104,7 +109,7 @@ export SKIP_INCREMENTAL_REPAIR = 1
 # Hold is therefore repaired at the clock tree only, on estimated wires. The
 # routed wires took flop-to-macro hold of tmk_post_median 7 ps negative at BC,
 # so the clock-tree repair fixes hold to 20 ps instead of 0.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN ?= 20
 
 # Figures for tools/pnr_check.py, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(TMK_ROOT)/syn/pnr/report.tcl
