@@ -25,6 +25,8 @@ rtl/tmk_cwgt.sv
 rtl/tmk_vagg_lane.sv
 rtl/tmk_vagg.sv
 rtl/tmk_hagg_lane.sv
+rtl/tmk_hagg_slot.sv
+rtl/tmk_hagg_out.sv
 rtl/tmk_hagg.sv
 rtl/tmk_sel_best.sv
 rtl/tmk_sel_finish.sv

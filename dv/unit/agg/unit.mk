@@ -9,6 +9,8 @@ AGG_SOURCES := \
 	rtl/tmk_vagg_lane.sv \
 	rtl/tmk_vagg.sv \
 	rtl/tmk_hagg_lane.sv \
+	rtl/tmk_hagg_slot.sv \
+	rtl/tmk_hagg_out.sv \
 	rtl/tmk_hagg.sv \
 	dv/unit/agg/tb_agg.sv
 
