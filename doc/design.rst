@@ -143,8 +143,9 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
    * - ``tmk_vagg``
      - sixteen ``tmk_vagg_lane`` and a ``tmk_credit_fifo``
    * - ``tmk_hagg``
-     - seventeen ``tmk_hagg_lane`` (sixteen lanes and the total-weight lane)
-       and a ``tmk_credit_fifo``
+     - the input register ``tmk_hagg_slot``, seventeen ``tmk_hagg_lane``
+       (sixteen lanes and the total-weight lane), and the output stage
+       ``tmk_hagg_out`` with a ``tmk_credit_fifo``
    * - ``tmk_sel``
      - ``tmk_sel_tree`` for the four lowest costs of each group, the merge
        loop stage ``tmk_sel_best`` (with ``tmk_sel_merge``) over the groups
@@ -359,6 +360,15 @@ directly under code 30. For example at step 32 the sums go into slot 2, and
 slot 3 holds the step 29 back, so slot 3 meets weight code 1. The total weight
 ``Wt`` comes from a lane of one group that takes the column weight ``Sv`` once
 per step.
+
+``tmk_hagg`` itself only wires its parts. ``tmk_hagg_slot`` holds the input
+register, counts the steps and the window slot, and rotates the weight codes.
+It lets a group of a step with ``out_valid`` leave only while the output FIFO
+has a free entry. ``tmk_hagg_out`` carries each group's side information
+through five stages beside the lanes, joins it with the lane sums and ``Wt``,
+and holds the output FIFO with its credit count. Their default parameters are
+those that ``tmk_hagg`` gives them, and neither has a type parameter, so each
+can be the top of a one-unit synthesis or layout run.
 
 Results
 -------
