@@ -35,9 +35,7 @@ module tmk_sel
 );
 
   localparam int unsigned KeyWidth = HSumWidth + 1;
-  localparam int unsigned LeftDepth = 16;
   localparam int unsigned RightDepth = 8;
-  localparam int unsigned LeftCountWidth = $clog2(LeftDepth + 1);
 
   typedef logic [DispWidth-1:0] disp_t;
   typedef logic [KeyWidth-1:0] key_t;
@@ -52,47 +50,36 @@ module tmk_sel
     logic                        frame_last;
   } pixel_t;
 
+  // Input stage and candidate masks
   logic flush;
-  assign flush = frame_start_i || frame_abort_i;
-
-  // Input stage
-  tmk_hgroup_t head_q;
-  logic head_valid_q;
   logic advance;
+  tmk_hgroup_t head;
+  logic [LaneCount-1:0] candidate;
+  key_t [LaneCount-1:0] key;
+  disp_t [LaneCount-1:0] disparity;
   logic left_ok;
   logic ring_ok;
 
-  assign advance = head_valid_q && !flush && (!head_q.group_last || (left_ok && ring_ok));
-  assign group_ready_o = !head_valid_q || advance || flush;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (flush) begin
-      head_valid_q <= 1'b0;
-    end else if (group_ready_o) begin
-      head_valid_q <= group_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (group_ready_o && group_valid_i) begin
-      head_q <= group_i;
-    end
-  end
-
-  // Candidate masks, d <= x and d < ndisp
-  logic  [LaneCount-1:0] candidate;
-  key_t  [LaneCount-1:0] key;
-  disp_t [LaneCount-1:0] disparity;
-
-  always_comb begin
-    for (int l = 0; l < LaneCount; l++) begin
-      disparity[l] = {head_q.group, LaneWidth'(l)};
-      candidate[l] = (coord_t'(disparity[l]) <= head_q.x) && ({1'b0, disparity[l]} < cfg_i.ndisp);
-      key[l] = candidate[l] ? {1'b0, head_q.hsum[l]} : '1;
-    end
-  end
+  tmk_sel_head #(
+      .KeyWidth(KeyWidth)
+  ) u_head (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_start_i(frame_start_i),
+      .frame_abort_i(frame_abort_i),
+      .ndisp_i      (cfg_i.ndisp),
+      .group_i      (group_i),
+      .group_valid_i(group_valid_i),
+      .group_ready_o(group_ready_o),
+      .left_ok_i    (left_ok),
+      .ring_ok_i    (ring_ok),
+      .flush_o      (flush),
+      .advance_o    (advance),
+      .head_o       (head),
+      .candidate_o  (candidate),
+      .key_o        (key),
+      .disparity_o  (disparity)
+  );
 
   // Four lowest pairs of the group
   pixel_t head_pixel;
@@ -106,13 +93,13 @@ module tmk_sel
   hsum_t tree_last;
 
   assign head_pixel = '{
-          group: head_q.group,
-          group_last: head_q.group_last,
-          x: head_q.x,
-          y: head_q.y,
-          inv_left: head_q.inv_left,
-          total_weight: head_q.total_weight,
-          frame_last: head_q.frame_last
+          group: head.group,
+          group_last: head.group_last,
+          x: head.x,
+          y: head.y,
+          inv_left: head.inv_left,
+          total_weight: head.total_weight,
+          frame_last: head.frame_last
       };
 
   tmk_sel_tree #(
@@ -127,7 +114,7 @@ module tmk_sel
       .valid_i     (advance),
       .key_i       (key),
       .idx_i       (disparity),
-      .cost_i      (head_q.hsum),
+      .cost_i      (head.hsum),
       .payload_i   (head_pixel),
       .valid_o     (tree_valid),
       .key_o       (tree_key),
@@ -186,11 +173,6 @@ module tmk_sel
   // Left results
   tmk_left_res_t finish_res;
   logic finish_valid;
-  logic left_fifo_valid;
-  logic left_fifo_full;
-  logic [LeftCountWidth-1:0] left_fifo_count;
-  logic left_pop;
-  logic [LeftCountWidth-1:0] left_count_q;
 
   tmk_sel_finish u_finish (
       .clk_i          (clk_i),
@@ -215,39 +197,6 @@ module tmk_sel
       .res_o          (finish_res)
   );
 
-  tmk_fifo #(
-      .Depth  (LeftDepth),
-      .entry_t(tmk_left_res_t)
-  ) u_left_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush),
-      .push_i (finish_valid),
-      .data_i (finish_res),
-      .full_o (left_fifo_full),
-      .pop_i  (left_fifo_valid && left_ready_i && !frame_abort_i),
-      .valid_o(left_fifo_valid),
-      .data_o (left_o),
-      .count_o(left_fifo_count)
-  );
-
-  assign left_valid_o = left_fifo_valid && !frame_abort_i;
-  assign left_pop = left_valid_o && left_ready_i;
-
-  // Every accepted last group owns a left FIFO entry until its result leaves
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_count_q <= '0;
-    end else if (flush) begin
-      left_count_q <= '0;
-    end else begin
-      left_count_q <= left_count_q + LeftCountWidth'(advance && head_q.group_last) -
-          LeftCountWidth'(left_pop);
-    end
-  end
-
-  assign left_ok = left_count_q < LeftCountWidth'(LeftDepth);
-
   // Right view on normalized costs
   typedef struct packed {
     logic [GroupWidth-1:0] group;
@@ -263,16 +212,18 @@ module tmk_sel
   right_pixel_t norm_pixel;
   logic norm_valid;
   logic [LaneCount-1:0][NormCostWidth-1:0] norm_cost;
-  logic right_fifo_valid;
+  tmk_right_res_t ring_res;
+  logic ring_valid;
+  logic ring_ready;
 
   assign head_right = '{
-          group: head_q.group,
-          group_last: head_q.group_last,
+          group: head.group,
+          group_last: head.group_last,
           candidate: candidate,
-          x: head_q.x,
-          y: head_q.y,
-          inv_right: head_q.inv_right,
-          frame_last: head_q.frame_last
+          x: head.x,
+          y: head.y,
+          inv_right: head.inv_right,
+          frame_last: head.frame_last
       };
 
   tmk_sel_norm #(
@@ -282,8 +233,8 @@ module tmk_sel
       .rst_ni   (rst_ni),
       .flush_i  (flush),
       .valid_i  (advance),
-      .cost_i   (head_q.hsum),
-      .weight_i (head_q.total_weight),
+      .cost_i   (head.hsum),
+      .weight_i (head.total_weight),
       .payload_i(head_right),
       .valid_o  (norm_valid),
       .norm_o   (norm_cost),
@@ -299,8 +250,8 @@ module tmk_sel
       .flush_i       (flush),
       .width_i       (cfg_i.width),
       .ndisp_i       (cfg_i.ndisp),
-      .head_last_i   (head_q.group_last),
-      .head_x_i      (head_q.x),
+      .head_last_i   (head.group_last),
+      .head_x_i      (head.x),
       .head_advance_i(advance),
       .head_ok_o     (ring_ok),
       .valid_i       (norm_valid),
@@ -312,12 +263,32 @@ module tmk_sel
       .y_i           (norm_pixel.y),
       .inv_right_i   (norm_pixel.inv_right),
       .frame_last_i  (norm_pixel.frame_last),
-      .right_o       (right_o),
-      .right_valid_o (right_fifo_valid),
-      .right_ready_i (right_ready_i && !frame_abort_i)
+      .right_o       (ring_res),
+      .right_valid_o (ring_valid),
+      .right_ready_i (ring_ready)
   );
 
-  assign right_valid_o = right_fifo_valid && !frame_abort_i;
+  // Left credits and output gating
+  tmk_sel_output u_output (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .frame_abort_i (frame_abort_i),
+      .head_last_i   (head.group_last),
+      .head_advance_i(advance),
+      .head_ok_o     (left_ok),
+      .res_i         (finish_res),
+      .res_valid_i   (finish_valid),
+      .left_o        (left_o),
+      .left_valid_o  (left_valid_o),
+      .left_ready_i  (left_ready_i),
+      .right_i       (ring_res),
+      .right_valid_i (ring_valid),
+      .right_ready_o (ring_ready),
+      .right_o       (right_o),
+      .right_valid_o (right_valid_o),
+      .right_ready_i (right_ready_i)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -335,53 +306,10 @@ module tmk_sel
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-      group_valid_i && !group_ready_o |=> group_valid_i && $stable(
-      group_i
-  ))
-  else $error("tmk_sel: input group changed before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frame_abort_i)
-      left_valid_o && !left_ready_i |=> left_valid_o && $stable(
-      left_o
-  ))
-  else $error("tmk_sel: left result changed before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni || frame_abort_i)
-      right_valid_o && !right_ready_i |=> right_valid_o && $stable(
-      right_o
-  ))
-  else $error("tmk_sel: right result changed before ready");
-
   // At eight groups a pixel the input never stalls unless an output did lately
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
       cfg_i.ndisp == 8'd128 && output_stall_q == '0 && group_valid_i |-> group_ready_o)
   else $error("tmk_sel: input stalled at full rate");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      left_count_q <= LeftCountWidth'(LeftDepth))
-  else $error("tmk_sel: left credit count beyond the FIFO depth");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      left_fifo_count <= left_count_q && !(finish_valid && left_fifo_full))
-  else $error("tmk_sel: left FIFO holds more than its credits");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_valid |-> left_count_q != '0)
-  else $error("tmk_sel: left result without a credit");
-
-  for (genvar l = 0; l < LaneCount; l++) begin : gen_bound_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        advance && candidate[l] |-> head_q.hsum[l] <= hsum_t'(HSumBound))
-    else $error("tmk_sel: cost beyond its bound in lane %0d", l);
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance |-> (head_q.group_last == (head_q.group == GroupWidth'((cfg_i.ndisp >> 4) - 1'b1))))
-  else $error("tmk_sel: group_last does not match ndisp");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance |-> candidate[0] || head_q.group != '0)
-  else $error("tmk_sel: disparity 0 masked");
 `endif
 
 endmodule

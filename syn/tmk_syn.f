@@ -28,8 +28,10 @@ rtl/tmk_hagg_lane.sv
 rtl/tmk_hagg.sv
 rtl/tmk_sel_best.sv
 rtl/tmk_sel_finish.sv
+rtl/tmk_sel_head.sv
 rtl/tmk_sel_merge.sv
 rtl/tmk_sel_norm.sv
+rtl/tmk_sel_output.sv
 rtl/tmk_sel_ring.sv
 rtl/tmk_sel_tree.sv
 rtl/tmk_sel.sv

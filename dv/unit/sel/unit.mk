@@ -6,8 +6,10 @@ SEL_SOURCES := \
 	rtl/tmk_sel_best.sv \
 	rtl/tmk_sel_tree.sv \
 	rtl/tmk_sel_finish.sv \
+	rtl/tmk_sel_head.sv \
 	rtl/tmk_sel_norm.sv \
 	rtl/tmk_sel_ring.sv \
+	rtl/tmk_sel_output.sv \
 	rtl/tmk_sel.sv \
 	dv/unit/sel/tb_sel.sv
 
