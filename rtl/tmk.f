@@ -42,4 +42,6 @@ rtl/tmk_post_plane.sv
 rtl/tmk_post_write.sv
 rtl/tmk_post.sv
 rtl/tmk_skid.sv
+rtl/tmk_top_packet_skid.sv
+rtl/tmk_top_read_skid.sv
 rtl/tmk_top.sv

@@ -37,7 +37,6 @@ module tmk_top
   logic                            rd_burst;
   logic                            wr_burst;
   logic                            invalid_pixel;
-  logic                            unit_flush;
 
   // Read clients, and their requests after the skid buffers
   tmk_rd_req_t     [RdClients-1:0] client_req;
@@ -133,33 +132,20 @@ module tmk_top
       .irq_o        (irq_o)
   );
 
-  assign unit_flush = frame_start || frame_abort;
-
-  // Read request skid buffers. A client's valid depends on its flush and the
-  // arbiter's ready on every valid, which would chain through two units to
-  // the other clients. tmk_rd itself only stops on an abort, so only the
-  // abort flushes them.
-  for (genvar c = 0; c < RdClients; c++) begin : gen_rd_skid
-    tmk_skid #(
-        .data_t(tmk_rd_req_t)
-    ) u_rd_skid (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(frame_abort),
-        .data_i (client_req[c]),
-        .valid_i(client_req_valid[c]),
-        .ready_o(client_req_ready[c]),
-        .data_o (rd_req[c]),
-        .valid_o(rd_req_valid[c]),
-        .ready_i(rd_req_ready[c])
-    );
-  end
-
-  // Line counts of the frame record. We count a line when tmk_rd takes its
-  // request, because tmk_rd holds every request it takes until AR accepts
-  // it, while a request still in a cache or a skid is dropped by an abort.
-  assign miss_left  = rd_req_valid[RdClientLeft] && rd_req_ready[RdClientLeft];
-  assign miss_right = rd_req_valid[RdClientRight] && rd_req_ready[RdClientRight];
+  // Read request skid buffers and line counts
+  tmk_top_read_skid u_read_skid (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_abort_i(frame_abort),
+      .req_i        (client_req),
+      .req_valid_i  (client_req_valid),
+      .req_ready_o  (client_req_ready),
+      .req_o        (rd_req),
+      .req_valid_o  (rd_req_valid),
+      .req_ready_i  (rd_req_ready),
+      .miss_left_o  (miss_left),
+      .miss_right_o (miss_right)
+  );
 
   tmk_rd #(
       .Cfg     (Cfg),
@@ -315,20 +301,18 @@ module tmk_top
       .pkt_ready_i       (cwgt_pkt_ready)
   );
 
-  // Column packet skid buffer. The ready of tmk_vagg follows its flush, and
-  // tmk_cwgt passes that ready on to tmk_lbuf in the same cycle.
-  tmk_skid #(
-      .data_t(tmk_col_pkt_t)
-  ) u_pkt_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(unit_flush),
-      .data_i (cwgt_pkt),
-      .valid_i(cwgt_pkt_valid),
-      .ready_o(cwgt_pkt_ready),
-      .data_o (col_pkt),
-      .valid_o(col_pkt_valid),
-      .ready_i(col_pkt_ready)
+  // Column packet skid buffer
+  tmk_top_packet_skid u_packet_skid (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_start_i(frame_start),
+      .frame_abort_i(frame_abort),
+      .pkt_i        (cwgt_pkt),
+      .pkt_valid_i  (cwgt_pkt_valid),
+      .pkt_ready_o  (cwgt_pkt_ready),
+      .pkt_o        (col_pkt),
+      .pkt_valid_o  (col_pkt_valid),
+      .pkt_ready_i  (col_pkt_ready)
   );
 
   tmk_vagg #(
