@@ -4,7 +4,7 @@ Temuka-SDE design
 
 Temuka-SDE is eleven units joined by valid/ready streams, and from the mesh on
 every stream runs in raster order of output pixels. ``tmk_top`` instantiates
-and wires the units and holds the skid buffers between some of them. The
+and wires the units and the skid buffers between some of them. The
 behaviour at the ports is in the interface specification, and the structs
 named here are in ``tmk_pkg``.
 
@@ -113,8 +113,9 @@ Modules
 
 Each unit is a module of its own, and the larger units are split into the
 modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
-``tmk_ram_sp`` are shared by several units, and ``tmk_top`` holds the
-``tmk_skid`` buffers.
+``tmk_ram_sp`` are shared by several units. The ``tmk_skid`` buffers of
+``tmk_top`` sit in ``tmk_top_read_skid`` and ``tmk_top_packet_skid`` (see
+`Skid buffers`_).
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +147,13 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
      - seventeen ``tmk_hagg_lane`` (sixteen lanes and the total-weight lane)
        and a ``tmk_credit_fifo``
    * - ``tmk_sel``
-     - ``tmk_sel_tree`` for the four lowest costs of each group, the merge
+     - the input register and candidate masks ``tmk_sel_head``,
+       ``tmk_sel_tree`` for the four lowest costs of each group, the merge
        loop stage ``tmk_sel_best`` (with ``tmk_sel_merge``) over the groups
-       of a pixel, ``tmk_sel_finish`` with a ``tmk_fifo`` for the left
-       results, and the right view in ``tmk_sel_norm`` and ``tmk_sel_ring``
+       of a pixel, ``tmk_sel_finish``, the right view in ``tmk_sel_norm`` and
+       ``tmk_sel_ring``, and ``tmk_sel_output``, which holds the left result
+       FIFO (a ``tmk_fifo``) with its credit count and keeps both outputs
+       quiet during an abort
    * - ``tmk_post``
      - the left-right check ``tmk_post_lr`` with its delay
        ``tmk_post_delay``, the median ``tmk_post_median``, one
@@ -160,7 +164,9 @@ The stage types of the tile cache (``tmk_tcache_entry_t`` and
 ``tmk_tcache_miss_t``) and the types between the parts of ``tmk_cwgt``
 (``tmk_centre_pixel_t`` and ``tmk_vstep_t``) are in ``tmk_pkg`` with the
 unit-boundary structs, so each part can be synthesized and laid out as its own
-top.
+top. Outside their assertions, ``tmk_sel`` and ``tmk_top`` hold only instances
+and the wires between them, so every gate of either lies in a module that can
+be laid out as its own top.
 
 Frame control
 =============
@@ -196,8 +202,12 @@ at the column register), a read client lowers its request valid on its flush,
 and ``tmk_rd`` grants a request from the valids of all clients. Two such units
 in a row make one combinational path through both, which the timing run of a
 single unit never sees. ``tmk_top`` therefore places a ``tmk_skid`` on the
-column packets from ``tmk_cwgt`` to ``tmk_vagg`` and on the request stream of
-each read client.
+column packets from ``tmk_cwgt`` to ``tmk_vagg`` (in ``tmk_top_packet_skid``)
+and on the request stream of each read client (the three in
+``tmk_top_read_skid``). The packet skid is a module of its own, because its
+1,723-bit packet in and out gives it 3,454 pins. ``tmk_top_read_skid`` also
+forms the line-count strobes of the frame record from the requests that
+``tmk_rd`` takes.
 
 A skid buffer drives valid, payload and ready from flops, takes a word in every
 cycle and adds one cycle of latency. It is emptied by the same signal as the
