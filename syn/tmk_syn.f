@@ -30,8 +30,10 @@ rtl/tmk_hagg_out.sv
 rtl/tmk_hagg.sv
 rtl/tmk_sel_best.sv
 rtl/tmk_sel_finish.sv
+rtl/tmk_sel_head.sv
 rtl/tmk_sel_merge.sv
 rtl/tmk_sel_norm.sv
+rtl/tmk_sel_output.sv
 rtl/tmk_sel_ring.sv
 rtl/tmk_sel_tree.sv
 rtl/tmk_sel.sv
@@ -42,4 +44,6 @@ rtl/tmk_post_plane.sv
 rtl/tmk_post_write.sv
 rtl/tmk_post.sv
 rtl/tmk_skid.sv
+rtl/tmk_top_packet_skid.sv
+rtl/tmk_top_read_skid.sv
 rtl/tmk_top.sv
