@@ -57,28 +57,20 @@ export DESIGN_NAME = tmk_hagg_lane
 export VERILOG_TOP_PARAMS = Groups 1
 endif
 
-# Glue without a module of its own is laid out under a wrapper in this folder,
-# which is in no RTL file list, with the parameters and types that its unit
-# gives it. The parts of tmk_tcache default to the depths and stage types of
-# the left tile cache, and tmk_tcache_fifo_layout holds its two sample FIFOs.
-# tmk_sel_glue_layout holds the merge loop stage tmk_sel_best and the left
-# result FIFO of tmk_sel, without its input register, candidate masks and left
-# credit count. tmk_top_glue_layout holds the three read request skids and the
-# column packet skid, and outside them tmk_top has only wires, the frame flush
-# and two line-count strobes. tmk_vagg_glue_layout and tmk_hagg_glue_layout
-# hold the output FIFO of each pass with its credit count, because its entry
-# type is a type parameter, which the flow cannot set. The packet or input
-# register, the stage registers, the column weight sum and the rotation back
-# to disparity order of tmk_vagg, and the window slot counters and weight
-# ordering of tmk_hagg stay outside.
+# The sample FIFOs of tmk_tcache have no module of their own and are laid out
+# under tmk_tcache_fifo_layout in this folder, which is in no RTL file list,
+# with the depths and stage types of the left tile cache. The other parts of
+# tmk_tcache default to the same.
 ifneq ($(wildcard $(TMK_ROOT)/syn/pnr/$(UNIT).sv),)
 export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/$(UNIT).sv
 endif
 
-# The packet skid brings tmk_top_glue_layout to 3,730 pins, while at the
-# shared utilization its die edge would have about 3,340 pin slots at the
-# placer's two-track spacing. At 20% it has about 4,700.
-ifeq ($(UNIT),tmk_top_glue_layout)
+# The column packet passes through tmk_top_packet_skid twice, 3,454 pins in
+# all, while at the shared utilization its die edge would have about 3,220 pin
+# slots at the placer's two-track spacing. At 20% it has about 4,500. The
+# input register of tmk_sel_head holds a whole group, 1,560 pins against about
+# 1,260 slots at 40%.
+ifneq ($(filter $(UNIT),tmk_top_packet_skid tmk_sel_head),)
 export CORE_UTILIZATION = 20
 endif
 
