@@ -141,7 +141,8 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
        ``tmk_cwgt_vweight`` and the horizontal weight codes
        ``tmk_cwgt_hweight``
    * - ``tmk_vagg``
-     - sixteen ``tmk_vagg_lane`` and a ``tmk_credit_fifo``
+     - the packet stage ``tmk_vagg_issue``, sixteen ``tmk_vagg_lane``, and
+       the output stage ``tmk_vagg_out`` with a ``tmk_credit_fifo``
    * - ``tmk_hagg``
      - seventeen ``tmk_hagg_lane`` (sixteen lanes and the total-weight lane)
        and a ``tmk_credit_fifo``
@@ -347,6 +348,16 @@ in ``tmk_hagg``, that end in an output FIFO two entries deeper than the
 pipeline (``tmk_credit_fifo``). A group is issued into the pipeline only while
 a FIFO entry is free for it, so a stall on the output never has to stop the
 lanes.
+
+``tmk_vagg`` itself only wires its parts. ``tmk_vagg_issue`` holds the packet
+register and issues the groups. The right codes of a packet go straight to the
+lanes, and ``tmk_vagg_issue`` raises the window write of lane ``xc mod 16``.
+Its stage registers carry each group's order fields and the column weight
+``Sv`` beside the four lane stages. ``tmk_vagg_out`` rotates the sixteen lane
+sums back to disparity order and keeps the output FIFO, whose free entries are
+the credits that ``tmk_vagg_issue`` issues against. The lane depth is
+``VaggStages`` in ``tmk_pkg``, so both parts can be laid out as tops at the
+shipping configuration.
 
 Each lane of ``tmk_hagg`` keeps the 30 past steps of every group in a
 column-cyclic buffer. Counting steps from frame start, step ``s`` writes its

@@ -23,6 +23,8 @@ rtl/tmk_cwgt_vweight.sv
 rtl/tmk_cwgt_hweight.sv
 rtl/tmk_cwgt.sv
 rtl/tmk_vagg_lane.sv
+rtl/tmk_vagg_issue.sv
+rtl/tmk_vagg_out.sv
 rtl/tmk_vagg.sv
 rtl/tmk_hagg_lane.sv
 rtl/tmk_hagg.sv

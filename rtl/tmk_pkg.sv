@@ -84,6 +84,9 @@ package tmk_pkg;
   localparam int unsigned RegAddrWidth = TmkDefaultCfg.ApbAddrWidth;
   localparam int unsigned RegWidth = 32;
 
+  // Pipeline stages of the vertical pass lanes, from a group issue to V
+  localparam int unsigned VaggStages = 4;
+
   // Bounds of the aggregation sums, asserted in the units
   localparam int unsigned VSumBound = CensusPointCount * 64 * WindowSize;
   localparam int unsigned HSumBound = VSumBound * 64 * WindowSize;

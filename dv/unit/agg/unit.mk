@@ -7,6 +7,8 @@ AGG_SOURCES := \
 	rtl/tmk_fifo.sv \
 	rtl/tmk_credit_fifo.sv \
 	rtl/tmk_vagg_lane.sv \
+	rtl/tmk_vagg_issue.sv \
+	rtl/tmk_vagg_out.sv \
 	rtl/tmk_vagg.sv \
 	rtl/tmk_hagg_lane.sv \
 	rtl/tmk_hagg.sv \
