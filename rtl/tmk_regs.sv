@@ -48,6 +48,13 @@ module tmk_regs
   localparam int unsigned RegNdisp = 2;
   localparam int unsigned RegOutside = 3;
   localparam int unsigned RegPlaneFirst = 4;
+  localparam int unsigned RegSrcLyStride = 5;
+  localparam int unsigned RegSrcLuvStride = 7;
+  localparam int unsigned RegSrcRyStride = 9;
+  localparam int unsigned RegMeshLeftStride = 11;
+  localparam int unsigned RegMeshRightStride = 13;
+  localparam int unsigned RegOutDispStride = 15;
+  localparam int unsigned RegOutConfStride = 17;
   localparam int unsigned RegCensusCount = 18;
   localparam int unsigned RegWeightShift = 19;
   localparam int unsigned RegWeightTable = 20;
@@ -94,8 +101,10 @@ module tmk_regs
   typedef logic [ConfigCount-1:0][31:0] config_words_t;
   typedef logic [RecordWords-1:0][31:0] record_t;
 
-  // Reset values of the working registers
-  localparam int unsigned MeshStrideReset = ((8 * (Cfg.MaxWidth / 16 + 1) + 63) / 64) * 64;
+  // Reset values of the working registers, strides for the maximum width
+  localparam word_t PlaneStrideReset = word_t'(Cfg.MaxWidth);
+  localparam word_t MeshStrideReset = word_t'(((8 * (Cfg.MaxWidth / 16 + 1) + 63) / 64) * 64);
+  localparam word_t DispStrideReset = word_t'(2 * Cfg.MaxWidth);
   localparam word_t OutsideReset = 32'd1;
   localparam word_t CensusCountReset = 32'd6;
   localparam word_t WeightShiftReset = 32'd1;
@@ -149,9 +158,9 @@ module tmk_regs
       RegFrameHeight: return word_t'(Cfg.MaxHeight);
       RegNdisp: return word_t'(Cfg.MaxDisp);
       RegOutside: return OutsideReset;
-      5, 7, 9, 17: return word_t'(Cfg.MaxWidth);
-      11, 13: return word_t'(MeshStrideReset);
-      15: return word_t'(2 * Cfg.MaxWidth);
+      RegSrcLyStride, RegSrcLuvStride, RegSrcRyStride, RegOutConfStride: return PlaneStrideReset;
+      RegMeshLeftStride, RegMeshRightStride: return MeshStrideReset;
+      RegOutDispStride: return DispStrideReset;
       RegCensusCount: return CensusCountReset;
       RegWeightShift: return WeightShiftReset;
       RegUniqueness: return UniquenessReset;

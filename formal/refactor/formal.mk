@@ -3,7 +3,7 @@
 # so these targets need the repository's history and stay out of make formal.
 # Each <unit>.eqy reads @GOLD@/rtl for the old sources and rtl for the new.
 REFACTOR_BASE := 6d48f11
-REFACTOR_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_top
+REFACTOR_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_top tmk_regs
 REFACTOR_DIR = $(BUILD)/formal/refactor
 
 .PHONY: formal-refactor $(addprefix formal-refactor-,$(REFACTOR_UNITS))
