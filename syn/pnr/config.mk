@@ -74,6 +74,12 @@ ifneq ($(filter $(UNIT),tmk_top_packet_skid tmk_sel_head),)
 export CORE_UTILIZATION = 20
 endif
 
+# tmk_vagg_issue takes the whole column packet, 2,006 pins against about 1,930
+# slots at 40%
+ifeq ($(UNIT),tmk_vagg_issue)
+export CORE_UTILIZATION = 30
+endif
+
 # tmk_lbuf is almost all macro area. Its banks are placed by hand in columns
 # with a standard-cell channel on every pin edge (tmk_lbuf_macros.tcl), and the
 # die is sized to that floorplan: eight aggregation pairs and two census pairs
