@@ -13,6 +13,7 @@ rtl/tmk_mesh.sv
 rtl/tmk_tcache_data.sv
 rtl/tmk_tcache_miss.sv
 rtl/tmk_tcache_tag.sv
+rtl/tmk_tcache_fifo.sv
 rtl/tmk_tcache.sv
 rtl/tmk_remap_interp.sv
 rtl/tmk_remap.sv

@@ -38,60 +38,54 @@ module tmk_tcache
   localparam int unsigned WayWidth = $clog2(Ways);
   localparam int unsigned LineWidth = $clog2(Lines);
   localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes);
-  localparam int unsigned InputDepth = 2;
   localparam int unsigned MissQueueDepth = 4;
 
-  logic                                                       flush;
+  logic                                            flush;
 
-  tmk_sample_t                                                input_sample;
-  logic                                                       input_valid;
-  logic                                                       input_full;
-  logic                                                       input_pop;
+  tmk_sample_t                                     input_sample;
+  logic                                            input_valid;
+  logic                                            input_pop;
 
-  tmk_tcache_entry_t                                          tag_entry;
-  logic                                                       tag_entry_push;
-  tmk_tcache_miss_t  [               Banks-1:0]               tag_miss;
-  logic              [               Banks-1:0]               tag_miss_push;
-  logic              [               Banks-1:0]               miss_full;
+  tmk_tcache_entry_t                               tag_entry;
+  logic                                            tag_entry_push;
+  tmk_tcache_miss_t  [    Banks-1:0]               tag_miss;
+  logic              [    Banks-1:0]               tag_miss_push;
+  logic              [    Banks-1:0]               miss_full;
 
-  tmk_tcache_entry_t                                          fifo_entry;
-  logic                                                       fifo_valid;
-  logic                                                       fifo_full;
-  logic                                                       fifo_pop;
+  tmk_tcache_entry_t                               fifo_entry;
+  logic                                            fifo_valid;
+  logic                                            fifo_full;
+  logic                                            fifo_pop;
 
-  logic              [               Lines-1:0]               filled;
-  logic              [               Banks-1:0]               release_valid;
-  logic              [               Banks-1:0][SetWidth-1:0] release_set;
-  logic              [               Banks-1:0][WayWidth-1:0] release_way;
-  logic                                                       fill_done;
-  logic              [           LineWidth-1:0]               fill_line;
+  logic              [    Lines-1:0]               filled;
+  logic              [    Banks-1:0]               release_valid;
+  logic              [    Banks-1:0][SetWidth-1:0] release_set;
+  logic              [    Banks-1:0][WayWidth-1:0] release_way;
+  logic                                            fill_done;
+  logic              [LineWidth-1:0]               fill_line;
 
-  // Occupancy of these two FIFOs is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              [$clog2(InputDepth+1)-1:0]               input_count;
-  logic              [ $clog2(FifoDepth+1)-1:0]               fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign flush = frame_start_i || frame_abort_i;
-
-  // Input skid buffer, so that ready comes from a flop
-  tmk_fifo #(
-      .Depth  (InputDepth),
-      .entry_t(tmk_sample_t)
-  ) u_input (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush),
-      .push_i (sample_valid_i && !input_full),
-      .data_i (sample_i),
-      .full_o (input_full),
-      .pop_i  (input_pop),
-      .valid_o(input_valid),
-      .data_o (input_sample),
-      .count_o(input_count)
+  tmk_tcache_fifo #(
+      .Cfg      (Cfg),
+      .FifoDepth(FifoDepth)
+  ) u_fifo (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start_i),
+      .frame_abort_i (frame_abort_i),
+      .flush_o       (flush),
+      .sample_i      (sample_i),
+      .sample_valid_i(sample_valid_i),
+      .sample_ready_o(sample_ready_o),
+      .input_sample_o(input_sample),
+      .input_valid_o (input_valid),
+      .input_pop_i   (input_pop),
+      .entry_i       (tag_entry),
+      .entry_push_i  (tag_entry_push),
+      .entry_full_o  (fifo_full),
+      .entry_o       (fifo_entry),
+      .entry_valid_o (fifo_valid),
+      .entry_pop_i   (fifo_pop)
   );
-
-  assign sample_ready_o = !input_full;
 
   tmk_tcache_tag #(
       .Cfg      (Cfg),
@@ -138,23 +132,6 @@ module tmk_tcache
       .rd_req_ready_i(rd_req_ready_i)
   );
 
-  // Samples in order between the stages
-  tmk_fifo #(
-      .Depth  (FifoDepth),
-      .entry_t(tmk_tcache_entry_t)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush),
-      .push_i (tag_entry_push),
-      .data_i (tag_entry),
-      .full_o (fifo_full),
-      .pop_i  (fifo_pop),
-      .valid_o(fifo_valid),
-      .data_o (fifo_entry),
-      .count_o(fifo_count)
-  );
-
   tmk_tcache_data #(
       .Cfg    (Cfg),
       .entry_t(tmk_tcache_entry_t)
@@ -185,18 +162,9 @@ module tmk_tcache
   end
 
 `ifndef SYNTHESIS
-  // Sample and quad handshakes
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sample_valid_i && !sample_ready_o && !flush |=>
-      flush || (sample_valid_i && $stable(
-      sample_i
-  )));
+  // Quiet during an abort
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     frame_abort_i |-> !quad_valid_o && !rd_req_valid_o);
-
-  // Sample FIFO bounds
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_entry_push |-> !fifo_full);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> fifo_valid);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ TCACHE_SOURCES := \
 	rtl/tmk_tcache_tag.sv \
 	rtl/tmk_tcache_miss.sv \
 	rtl/tmk_tcache_data.sv \
+	rtl/tmk_tcache_fifo.sv \
 	rtl/tmk_tcache.sv \
 	dv/unit/tcache/tb_tcache.sv
 
