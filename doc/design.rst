@@ -130,8 +130,10 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
        the horizontal interpolation and sampling ``tmk_mesh_pixel``
    * - ``tmk_tcache``
      - the tag stage ``tmk_tcache_tag``, the miss queues ``tmk_tcache_miss``,
-       the data stage ``tmk_tcache_data``, and two ``tmk_fifo`` (the input
-       skid and the in-order sample FIFO between the stages)
+       the data stage ``tmk_tcache_data``, and ``tmk_tcache_fifo``, which
+       holds the frame flush and two ``tmk_fifo`` (the two-entry input skid
+       that drives ``sample_ready`` and the in-order sample FIFO between the
+       stages)
    * - ``tmk_remap``
      - ``tmk_remap_interp``
    * - ``tmk_lbuf``
@@ -165,9 +167,11 @@ The stage types of the tile cache (``tmk_tcache_entry_t`` and
 ``tmk_tcache_miss_t``) and the types between the parts of ``tmk_cwgt``
 (``tmk_centre_pixel_t`` and ``tmk_vstep_t``) are in ``tmk_pkg`` with the
 unit-boundary structs, so each part can be synthesized and laid out as its own
-top. Outside their assertions, ``tmk_sel`` and ``tmk_top`` hold only instances
-and the wires between them, so every gate of either lies in a module that can
-be laid out as its own top.
+top. Outside their assertions, ``tmk_sel``, ``tmk_tcache`` and ``tmk_top`` hold
+only instances and the wires between them, so every gate of each lies in a
+module that can be laid out as its own top. ``tmk_tcache_fifo`` defaults to the
+depths of the left cache, and the right cache gives it the shorter in-order
+FIFO (``RightFifoDepth``).
 
 Frame control
 =============
