@@ -57,13 +57,9 @@ export DESIGN_NAME = tmk_hagg_lane
 export VERILOG_TOP_PARAMS = Groups 1
 endif
 
-# The sample FIFOs of tmk_tcache have no module of their own and are laid out
-# under tmk_tcache_fifo_layout in this folder, which is in no RTL file list,
-# with the depths and stage types of the left tile cache. The other parts of
-# tmk_tcache default to the same.
-ifneq ($(wildcard $(TMK_ROOT)/syn/pnr/$(UNIT).sv),)
-export VERILOG_FILES += $(TMK_ROOT)/syn/pnr/$(UNIT).sv
-endif
+# Every unit, lane and part is an RTL module of the synthesis build. The parts
+# of tmk_tcache, tmk_tcache_fifo among them, default to the depths and stage
+# types of the left tile cache.
 
 # The column packet passes through tmk_top_packet_skid twice, 3,454 pins in
 # all, while at the shared utilization its die edge would have about 3,220 pin
