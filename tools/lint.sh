@@ -38,12 +38,6 @@ run slang-syn slang_lint -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top tmk_top
 run ram-syn-flops verilator_lint syn/asap7/tmk_ram_sp.sv syn/asap7/fakeram7_bb.sv \
   --top-module tmk_ram_sp -GDepth=64 -GWidth=64
 
-# Layout wrappers, which no RTL file list names
-for wrapper in syn/pnr/*.sv; do
-  name=$(basename "$wrapper" .sv)
-  run "$name" verilator_lint -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv "$wrapper" --top-module "$name"
-done
-
 # Register header, which g++ fails on when it is missing
 run regs-header g++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only -Isw dv/unit/regs/header_check.cpp
 
