@@ -11,3 +11,5 @@ pnr:
 	  NUM_CORES=$(BUILD_JOBS) > flow.log 2>&1 || { tail -30 flow.log; echo "pnr: FAIL $(PNR_UNIT) (flow)"; exit 1; }
 	@echo "pnr: flow of $(PNR_UNIT) took $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start) )) s"
 	python3 tools/pnr_check.py $(PNR_DIR)
+
+include syn/pnr/carry.mk
