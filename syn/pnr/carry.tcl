@@ -88,8 +88,8 @@ if {$then_width != $now_width} {
 }
 
 # Macros become cut points, their outputs shared inputs and their inputs
-# compared outputs. Only names from the RTL are matched, because synthesis
-# numbers the others in its own order.
+# compared outputs. Nets are paired by name, including the ones that
+# synthesis numbered, and a pair of unrelated nets fails the proof.
 foreach lib [glob $lib_dir/fakeram7_*.lib] {
   read_liberty -lib $lib
 }
@@ -97,7 +97,6 @@ flatten
 async2sync
 expose -evert t:fakeram7_*
 select -assert-none t:fakeram7_*
-yosys rename -hide w:_*
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
