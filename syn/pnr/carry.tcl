@@ -93,6 +93,7 @@ if {$then_width != $now_width} {
 foreach lib [glob $lib_dir/fakeram7_*.lib] {
   read_liberty -lib $lib
 }
+setattr -mod -unset top
 flatten
 async2sync
 expose -evert t:fakeram7_*
