@@ -100,7 +100,7 @@ expose -evert t:fakeram7_*
 select -assert-none t:fakeram7_*
 equiv_make gold gate equiv
 hierarchy -top equiv
-equiv_struct
+equiv_struct -icells
 equiv_simple
 equiv_induct
 equiv_status -assert
