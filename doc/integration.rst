@@ -964,29 +964,153 @@ kernel's memory killer while other jobs ran, and was rerun from the saved
 global route of the same run. ``tmk_mesh`` and ``tmk_remap`` were resumed the
 same way after a stop.
 
-A layout row of the README marked "unit RTL unchanged since" stands for this
-tree because the source files of the unit and of every module it instantiates
-are unchanged. Since 591bf05 the package
-``tmk_pkg`` holds one more field of the frame configuration (FLOOR of
-``UNIQUENESS``), which widens the configuration input of every unit that takes
-it and changes no logic outside ``tmk_regs`` and ``tmk_sel``. It also holds the
-plane count and the plane indices of ``tmk_post``, which only ``tmk_post`` and
-``tmk_post_write`` read, the stage types and bank count of the tile cache, which
-only ``tmk_tcache`` and its parts read, the step types between the parts of
-``tmk_cwgt`` and the colour-distance and weight-lookup functions that its two
-weight parts share, and names for the widths of the uniqueness ratio and the
-confidence gain, which keep their values. The tile-cache parts ``tmk_tcache_data``
-and ``tmk_tcache_miss`` were laid out under layout wrappers that gave them the
-stage types now in ``tmk_pkg``, field for field. The change of ``tmk_tcache`` that
-moved the types was proved equivalent by Yosys induction for both caches, with
-the RAMs as black boxes, in a run that no make target repeats, and was not
-laid out again. Since 85e7a84 the
-configuration keeps 20 ps of hold margin at the clock-tree repair
-(``HOLD_SLACK_MARGIN``), because the flow's repair after global routing is
-skipped and the routed wires took the first ``tmk_post_median`` run 7.2 ps
-below 0 at BC (a flop into the write data of a 128x64 macro, whose clock
-arrives 45 ps after the flop's). Rows from before that commit met hold
-without the margin.
+Every passing row of the README's layout table ran on an earlier tree, the
+one that its RTL column names, and ``make layout-carry`` checks that the
+netlist laid out then is the one this tree gives (``syn/pnr/carry.mk``). For
+each row, ``make layout-carry-<unit>`` takes ``rtl`` and ``syn`` at the row's
+commit with ``git archive`` and runs the flow's own synthesis of the unit, the
+Yosys step of ``make pnr`` up to ``1_2_yosys.v``, twice: on that tree with its
+own ``syn/pnr/config.mk`` and on this tree. It fails if the SDC differs, and it
+compares the two netlists with their attributes and comments removed. Where
+they differ, ``syn/pnr/carry.tcl`` proves them equivalent in Yosys. It reads
+both netlists with the cell functions of the slow-corner ASAP7 libraries,
+turns every macro into a cut point (its outputs become shared inputs and its
+inputs compared outputs), pairs the nets of the same name, merges the gates
+that match on both sides and proves every pair equal, first over its cone and
+then by induction. A pair of unrelated nets can only make the proof fail. The
+proof failed, as it should, on three altered copies in runs that no make
+target repeats: the netlist of ``tmk_cwgt_census`` with two ``cfg_i`` bits
+swapped, ``tmk_tcache_miss`` with one adder made a subtractor, and
+``tmk_tcache_data`` with the address of one macro rotated by a bit. The
+targets need the repository's history, so they run outside CI, and a change
+to a row's unit or its submodules needs the row's target again. The figures
+below come from one run of each target on this tree, two at a time beside a
+layout and other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Layout commit
+     - Outcome
+     - Run time (s)
+   * - ``tmk_regs``
+     - 1afcc80
+     - identical
+     - 228
+   * - ``tmk_rd``
+     - 1afcc80
+     - identical
+     - 22
+   * - ``tmk_mesh``
+     - 591bf05
+     - equivalent, ``cfg_i`` mapped
+     - 799
+   * - ``tmk_remap``
+     - 591bf05
+     - equivalent, ``cfg_i`` mapped
+     - 349
+   * - ``tmk_tcache_tag``
+     - e58f2aa
+     - identical
+     - 2,028
+   * - ``tmk_tcache_data``
+     - 94281d2
+     - equivalent RTL, former wrapper
+     - 84
+   * - ``tmk_tcache_miss``
+     - 235050c
+     - equivalent RTL, former wrapper, ``cfg_i`` mapped
+     - 69
+   * - ``tmk_tcache_fifo_layout``
+     - 1ad3c99
+     - identical
+     - 100
+   * - ``tmk_cwgt_census``
+     - 591bf05
+     - equivalent, ``cfg_i`` mapped
+     - 126
+   * - ``tmk_cwgt_vweight``
+     - b1975c0
+     - identical
+     - 219
+   * - ``tmk_cwgt_hweight``
+     - b1975c0
+     - identical
+     - 207
+   * - ``tmk_vagg_lane``
+     - b1975c0
+     - identical
+     - 533
+   * - ``tmk_hagg_lane``
+     - 591bf05
+     - identical
+     - 207
+   * - ``tmk_hagg_weight_lane``
+     - b1975c0
+     - identical
+     - 194
+   * - ``tmk_post_lr``
+     - 5fb8fbc
+     - identical
+     - 212
+   * - ``tmk_post_median``
+     - 85e7a84
+     - identical
+     - 61
+   * - ``tmk_post_plane``
+     - 1ad3c99
+     - identical
+     - 137
+   * - ``tmk_post_write``
+     - ea7328a
+     - identical
+     - 21
+   * - ``tmk_sel_tree``
+     - 591bf05
+     - identical
+     - 160
+   * - ``tmk_sel_norm``
+     - 591bf05
+     - identical
+     - 595
+   * - ``tmk_sel_ring``
+     - 591bf05
+     - identical
+     - 266
+   * - ``tmk_sel_finish``
+     - 1afcc80
+     - identical
+     - 99
+
+Seventeen rows give identical netlists, so their layouts are layouts of this
+tree's netlists. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
+out before the frame configuration gained FLOOR of ``UNIQUENESS``
+(``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits
+and moves every field above it, so bit 13 of the older port is bit 21 of this
+tree's, and their netlists differ in those port bits only. The equivalence run
+finds the position of the field from the package, connects the older bits to
+the new port field by field and proves the netlists equivalent. The tile-cache
+parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were laid out under former
+layout wrappers, which held the part as ``u_data`` or ``u_miss`` with stage
+types that are now in ``tmk_pkg``. For these two the flow maps the same logic
+to other gates on this tree (12,629 cells then and 12,745 now for
+``tmk_tcache_data`` with its macros, 5,412 and 4,879 for ``tmk_tcache_miss``),
+and a proof on the gate netlists of ``tmk_tcache_miss`` was stopped after
+20 minutes on the outputs of its multiplier. The equivalence run of these two therefore compares the RTL
+that the flow elaborated in each run, the part inside the wrapper against the
+part on this tree, and proves them equivalent. Their layout figures belong to
+gates that compute the same but are not this tree's netlist, so cells, area
+and slack of these two rows would change somewhat in a new layout.
+
+The runs cover synthesis and the SDC only. The layout settings of
+``syn/pnr/config.mk`` are those of each row's own commit, and one of them has
+changed since some rows ran. Since 85e7a84 the configuration keeps 20 ps of
+hold margin at the clock-tree repair (``HOLD_SLACK_MARGIN``), because the
+flow's repair after global routing is skipped and the routed wires took the
+first ``tmk_post_median`` run 7.2 ps below 0 at BC (a flop into the write data
+of a 128x64 macro, whose clock arrives 45 ps after the flop's). Rows from
+before that commit met hold without the margin.
 
 Every run skips the flow's incremental repair after global routing
 (``SKIP_INCREMENTAL_REPAIR``), which avoids a failure of this flow version in
