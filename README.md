@@ -12,9 +12,12 @@ This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues. The tree is a release
 candidate, because the layout check of `make pnr` is not met for two parts of
-the block: `tmk_lbuf`, which misses hold at the fast corner, and the logic
-written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` outside their lanes and parts,
-which has no layout (see the known issues).
+the block: `tmk_lbuf`, which misses hold at the fast corner, and
+`tmk_top_packet_skid`, whose layout has not finished (see the known issues).
+The logic that was written in the top modules of `tmk_vagg`, `tmk_hagg`,
+`tmk_sel`, `tmk_tcache` and `tmk_top` now lies in modules of its own, and each
+of these units only instantiates and wires. `make formal-refactor` proves each
+of them, and `tmk_regs`, equivalent to its version at 6d48f11.
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -182,11 +185,21 @@ no layout.
 | `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,024 | 7,509 | 40.6% | +854.0 | +9.5 | 0 | pass | 94281d2, under the former layout wrapper, logic unchanged since |
 | `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
-| `tmk_tcache` input and sample FIFOs (left cache, `tmk_tcache_fifo_layout`) | 19,914 | 2,897 | 40.5% | +894.7 | +45.1 | 0 | pass | 1ad3c99, unit RTL unchanged since |
+| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,159 | 1,137 | 35.9% | +928.5 | +23.1 | 0 | pass | 96b89e2 |
+| `tmk_vagg_out` (rotation to disparity order and output FIFO of `tmk_vagg`) | 13,630 | 2,021 | 40.9% | +808.3 | +35.1 | 0 | pass | 96b89e2 |
+| `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,883 | 582 | 42.3% | +963.5 | +45.8 | 0 | pass | 6f722b6 |
+| `tmk_hagg_out` (stage registers and output FIFO of `tmk_hagg`) | 17,492 | 2,605 | 42.1% | +983.9 | +24.8 | 0 | pass | 6f722b6 |
+| `tmk_sel_head` (input register and candidate masks of `tmk_sel`) | 3,938 | 470 | 25.7% | +896.8 | +34.6 | 0 | pass | 795b5e4 |
+| `tmk_sel_best` (merge loop stage of `tmk_sel`) | 3,456 | 443 | 42.1% | +1,004.0 | +35.4 | 0 | pass | 795b5e4 |
+| `tmk_sel_output` (left result FIFO, left credit count and output gating of `tmk_sel`) | 4,844 | 687 | 40.2% | +1,201.5 | +45.6 | 0 | pass | 795b5e4 |
+| `tmk_top_read_skid` (read request skids and line-count strobes of `tmk_top`) | 1,459 | 204 | 45.5% | +1,410.4 | +40.6 | 0 | pass | 795b5e4 |
+| `tmk_top_packet_skid` (column packet skid and frame flush of `tmk_top`) | not reached | not reached | 20% | not reached | not reached | not reached | not finished (the first run was stopped by the kernel's memory killer in detailed routing beside other runs, the second was stopped for lack of time) | 795b5e4 |
+| `tmk_tcache_fifo` (frame flush and sample FIFOs of the left tile cache) | not reached | not reached | 40% | not reached | not reached | not reached | not finished (stopped in detailed routing for lack of time) | 7d2d50a |
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration, 3,265 at 80% of the second | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
 | `tmk_lbuf` (with its 104 macros), fourth attempt, the third's global routing routed alone on the machine | 81,183 | 240,502 | 51.1% | +244.4 | −85.5 (367 endpoints) | 0 | fail (hold) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
+| `tmk_lbuf` (with its 104 macros), fifth attempt, hold margin of 150 ps at the clock tree | not reached | not reached | 51% | met at the clock tree (no setup violation found) | the repair reported −93.0 ps against its 150 ps target after 64 minutes, on 8,262 endpoints at first (worst −303.2) | not reached | fail (stopped in the hold repair of the clock tree for lack of time) | 6882437 |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
@@ -202,10 +215,6 @@ no layout.
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, unit RTL unchanged since |
-| `tmk_sel_glue_layout` (`tmk_sel_best` and the left result FIFO of `tmk_sel`) | 8,344 | 1,135 | 41.3% | +1,068.1 | +46.1 | 0 | pass | 5b34453, unit RTL unchanged since |
-| `tmk_top_glue_layout` (read request and column packet skids of `tmk_top`) | 19,345 | 2,773 | 22.7% | +989.2 | +37.0 | 0 | pass | cda8230, unit RTL unchanged since |
-| `tmk_vagg_glue_layout` (output FIFO of `tmk_vagg`) | 12,332 | 1,785 | 42.1% | +1,021.1 | +36.1 | 0 | pass | cda8230, unit RTL unchanged since |
-| `tmk_hagg_glue_layout` (output FIFO of `tmk_hagg`) | 17,311 | 2,564 | 41.8% | +1,087.3 | +32.9 | 0 | pass | cda8230, unit RTL unchanged since |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
 have the same source files in this tree apart from the package, that the SDC is
@@ -221,9 +230,9 @@ whole-block area sum ("Layout area").
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after four attempts (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The best, the fourth, routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin (integration guide, section "Layout runs").
-- The logic written in `tmk_vagg`, `tmk_hagg` and `tmk_sel` themselves (about 7,200, 4,200 and 2,200 cells) has no layout, because it has no module of its own and the package, which fixes their widths from the default configuration, keeps the units from being laid out whole at a reduced size (integration guide, section "Glue wrappers").
-- Every passing layout ran on an earlier tree and stands for this one by argument, not by a new run, because the source files of its unit are unchanged or differ only inside assertions. Two tile-cache parts also rest on an equivalence run that no make target repeats, and the package has gained fields since some of the runs (integration guide, section "Layout runs").
+- `tmk_lbuf` misses the layout check after five attempts. A fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks (`u_agg_ring.gen_bank[20].u_ram.gen_macros.hold_q`) while it went on inserting buffers without gain, so a margin alone does not look sufficient. The best attempt is still the fourth (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The best, the fourth, routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin (integration guide, section "Layout runs").
+- `tmk_top_packet_skid` and `tmk_tcache_fifo`, which now hold the column packet skid and frame flush of `tmk_top` and the sample FIFOs of the tile cache, have no finished layout (`make pnr PNR_UNIT=<module>`). The first run of `tmk_top_packet_skid` was stopped by the kernel's memory killer in detailed routing beside other runs, and both later runs were stopped for lack of time. The other eight new modules pass. The layout table's rows of the former glue wrappers and of the tile-cache FIFO wrapper are gone with the wrappers.
+- Every passing layout of the earlier units ran on an earlier tree. `make layout-carry` shows for each of the 22 rows that the flow's synthesis on this tree's RTL of 6d48f11 gives the same netlist (17 rows) or one proved equivalent by Yosys (5 rows), but `tmk_tcache_data` and `tmk_tcache_miss` now map to other gates (12,745 and 4,879 cells against 12,629 and 5,412), so their figures belong to the older gates, and `tmk_tcache_fifo_layout` is replaced by `tmk_tcache_fifo`, whose layout has not finished. The RTL of `tmk_regs` changed after its run only in names, proved by `make formal-refactor-tmk_regs`, and `make layout-carry-tmk_regs` was not rerun on it (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
@@ -240,5 +249,4 @@ whole-block area sum ("Layout area").
 - The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
-- The layout wrappers in `syn/pnr` repeat a few constants of their units, and `make lint` only checks that they elaborate, not that the constants stay equal (integration guide, section "Glue wrappers").
 - The 6% accuracy limit counts only valid non-occluded pixels more than one level off, as the specification defines it (section "Accuracy"). A reading that also counted invalid pixels would miss it, at a strict rate of 26.78% (`make test`, `accuracy_320x240_d64`).
