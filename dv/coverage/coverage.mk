@@ -47,7 +47,7 @@ coverage: $(COVERAGE_BIN)
 	@echo "coverage: tests of dv/tests/list left out: $(or $(COVERAGE_SKIP),none)"
 	@TMK_COVERAGE_DIR=$(COVERAGE_DIR)/data $(COVERAGE_BIN) --list dv/tests/list \
 		--features $(COVERAGE_FEATURES) --known dv/tests/known_issues.txt \
-		--logs $(COVERAGE_DIR)/logs --jobs $(COVERAGE_JOBS) --only $(COVERAGE_ONLY) \
+		--logs $(COVERAGE_DIR)/logs --jobs $(COVERAGE_JOBS) --only $(COVERAGE_ONLY) --first $(HARNESS_FIRST) \
 		| tee $(COVERAGE_DIR)/tests.out; tests=$${PIPESTATUS[0]}; \
 	merged=1; verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat \
 		&& verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \

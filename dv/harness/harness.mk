@@ -8,6 +8,8 @@ HARNESS_JOBS  ?= $(or $(TEST_JOBS),2)
 # Parallel C++ compiles of the Verilator build
 HARNESS_BUILD_JOBS ?= $(or $(BUILD_JOBS),4)
 HARNESS_ONLY  ?=
+# Tests that start first, the longest first
+HARNESS_FIRST := accuracy_320x240_d64,mesh_throughput_vertical,path_throughput_identity,path_1280x48_d128_random,random_draw_108_w320_d128,random_draw_107
 VERILATOR     ?= verilator
 
 HARNESS_SV    := dv/harness/tmk_tb.sv dv/harness/tmk_tb_cover.sv
@@ -44,7 +46,8 @@ $(HARNESS_BIN): $(HARNESS_RTL_FILES) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) 
 test-top: $(HARNESS_BIN)
 	$(HARNESS_BIN) --list dv/tests/list --features dv/tests/features.txt \
 		--known dv/tests/known_issues.txt --logs $(HARNESS_DIR)/logs \
-		--jobs $(HARNESS_JOBS) $(if $(HARNESS_ONLY),--only $(HARNESS_ONLY))
+		--jobs $(HARNESS_JOBS) --first $(HARNESS_FIRST) \
+		$(if $(HARNESS_ONLY),--only $(HARNESS_ONLY))
 
 TOP_TESTS += test-top
 

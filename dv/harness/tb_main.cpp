@@ -5,6 +5,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -24,6 +25,7 @@ namespace {
 void usage() {
   std::printf(
       "usage: tmk_harness [test options] | --list FILE --features FILE --known FILE --logs DIR [--jobs N] [--only NAMES]\n"
+      "  [--first NAMES] (these tests start first, in the order given)\n"
       "test options:\n"
       "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records|held-abort\n"
       "  --width W --height H --ndisp D --scene KIND --chroma rendered|random --left-mesh KIND --right-mesh KIND\n"
@@ -266,6 +268,7 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
   }
 
   std::vector<ListedTest> tests;
+  std::set<std::string> list_names;
   int line_number = 0;
   bool list_ok = true;
   while (std::getline(list_file, line)) {
@@ -295,6 +298,7 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
       list_ok = false;
       continue;
     }
+    list_names.insert(test.name);
     if (only.empty() || only.count(test.name)) {
       tests.push_back(test);
     }
@@ -324,6 +328,20 @@ int run_list(const std::string& self, const std::map<std::string, std::string>& 
       std::printf("%-32s %s\n", tests[i].name.c_str(), outcome[i].c_str());
     } else {
       queue.push_back(i);
+    }
+  }
+
+  // The longest tests start first, so that none of them is left to run alone
+  // at the end
+  std::vector<std::string> first = split_commas(flag("--first"));
+  for (auto name = first.rbegin(); name != first.rend(); ++name) {
+    if (!list_names.count(*name)) {
+      std::printf("FAIL: --first names %s, which is no test of the list\n", name->c_str());
+      list_ok = false;
+    }
+    auto found = std::find_if(queue.begin(), queue.end(), [&](size_t i) { return tests[i].name == *name; });
+    if (found != queue.end()) {
+      std::rotate(queue.begin(), found, found + 1);
     }
   }
 
