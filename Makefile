@@ -9,6 +9,7 @@ SEED ?= 1
 BUILD_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
 # CI has the machine to itself, a shared machine takes two tests at a time
 TEST_JOBS ?= $(if $(CI),4,2)
+FORMAL_JOBS ?= $(TEST_JOBS)
 
 # Verilator testbench build shared by unit and top-level tests. A test must
 # exit non-zero on any failure and print MISMATCH for a data error and WATCHDOG
@@ -66,9 +67,16 @@ ci:
 lint:
 	@BUILD=$(BUILD) tools/lint.sh
 
+# The longest targets of each list start first: $(call first,LONGEST,ALL)
+first = $(foreach target,$(1),$(filter $(target),$(2))) $(filter-out $(1),$(2))
+TEST_FIRST := test-top unit-lbuf unit-sel unit-agg unit-tcache
+FORMAL_FIRST := formal-lbuf-census-prove formal-lbuf-prove formal-equiv-m040 formal-lbuf-agg-prove \
+  formal-equiv-m041 formal-equiv-m010 formal-lbuf-agg-bound formal-equiv-m014
+
 test:
 	@mkdir -p $(BUILD)
-	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) \
+	  $(call first,$(TEST_FIRST),$(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS))
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -93,7 +101,7 @@ mutants:
 	@BUILD=$(BUILD) tools/mutants_run.sh
 
 formal:
-	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(FORMAL_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(FORMAL_JOBS) $(call first,$(FORMAL_FIRST),$(FORMAL_TESTS))
 
 clean:
 	rm -rf $(BUILD)

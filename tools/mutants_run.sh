@@ -14,11 +14,16 @@ jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
 
+# Rows start by their test's build time, the longest first, so that no long
+# build is left to run alone at the end
+first=${MUTANT_FIRST:-unit-lbuf unit-sel unit-agg unit-tcache unit-mesh unit-post unit-regs unit-remap}
 units=$(grep -v '^#' "$joined" | tr -s ' \n' ' ')
-rows=$(awk -F'\t' -v units=" $units " -v only=" ${MUTANT_ROWS:-} " '
+rows=$(awk -F'\t' -v units=" $units " -v only=" ${MUTANT_ROWS:-} " -v first="$first" '
+  BEGIN { count = split(first, order, " "); for (i = 1; i <= count; i++) rank[order[i]] = i }
   /^#/ || $1 == "id" || NF < 9 { next }
   only != "  " && !index(only, " " $1 " ") { next }
-  index(units, " " $2 " ") { print $1 }' "$table")
+  index(units, " " $2 " ") { print (($8 in rank) ? rank[$8] : count + 1), $1 }' "$table" |
+  sort -s -n -k1,1 | cut -d' ' -f2)
 if [ -z "$rows" ]; then
   echo "FAIL mutants: no table rows for the joined units ($units)"
   echo "mutants: 0 passed, 1 failed"
