@@ -14,9 +14,13 @@ FORMAL_JOBS ?= $(TEST_JOBS)
 # Verilator testbench build shared by unit and top-level tests. A test must
 # exit non-zero on any failure and print MISMATCH for a data error and WATCHDOG
 # for a hung run, so that make mutants can tell a kill from a crash.
+# The C++ of a unit testbench is mostly its tasks, inlined at every call, so it
+# is compiled at -Og. That builds most units in half the time of -O1 or -Os,
+# which counts most in make mutants, where each table row builds one.
 VERILATOR := verilator
+UNIT_OPT := -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-Og -MAKEFLAGS OPT_GLOBAL=-Og
 VERILATOR_SIM := $(VERILATOR) --binary --assert --x-initial unique --x-assign unique \
-  -j $(BUILD_JOBS) -O2 -CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+  -j $(BUILD_JOBS) -O2 -CFLAGS -Og $(UNIT_OPT)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # $(call tmk_sim,NAME,TOP,SOURCES,VERILATOR_FLAGS,PLUSARGS) builds and runs one testbench
@@ -30,7 +34,8 @@ endef
 # $(eval $(call tmk_unit,NAME,TOP,SOURCES,SEEDS,FLAGS)) adds unit-NAME, which builds the
 # testbench TOP once into $(BUILD)/unit/NAME and runs it on each seed, passed as +seed=N.
 # FLAGS are added to the common Verilator options.
-UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2
+UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2 \
+  $(UNIT_OPT)
 
 define tmk_unit
 UNIT_TESTS += unit-$(1)

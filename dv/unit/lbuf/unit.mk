@@ -19,4 +19,4 @@ LBUF_SEED_SECOND := 2
 LBUF_SEED_THIRD := 3
 
 $(eval $(call tmk_unit,lbuf,tb_lbuf,$(LBUF_SOURCES),$(LBUF_SEED_FIRST) $(LBUF_SEED_SECOND) $(LBUF_SEED_THIRD),\
-	--timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -Wno-fatal -Wno-lint -Wno-style))
+	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style))
