@@ -52,13 +52,17 @@ agg_cover: skip 52
 agg_bound: mode prove
 agg_bound: depth 184
 
+# abc pdr is the fastest engine that proves census_prove. k-induction in
+# smtbmc fails there, because input gaps let an unreachable state last for as
+# many steps as the induction looks back. The covers reach the same steps
+# with boolector as with yices in half the time or less.
 [engines]
 prove: abc pdr
-cover: smtbmc yices
+cover: smtbmc boolector
 census_prove: abc pdr
-census_cover: smtbmc yices
+census_cover: smtbmc boolector
 agg_prove: abc pdr
-agg_cover: smtbmc yices
+agg_cover: smtbmc boolector
 # The only assumption of agg_bound is the reset in the first cycle, so no step
 # can be vacuous, and skipping the check for it saves about 40% of the run.
 agg_bound: smtbmc --nopresat yices
