@@ -7,7 +7,8 @@ targets=${CI_TARGETS:-"lint elab formal test coverage mutants"}
 build=${BUILD:-build}
 logs=$build/ci
 mkdir -p "$logs"
-export CI=1 TEST_JOBS=${TEST_JOBS:-4} MUTANT_JOBS=${MUTANT_JOBS:-4} COVERAGE_JOBS=${COVERAGE_JOBS:-4}
+export CI=1 TEST_JOBS=${TEST_JOBS:-4} FORMAL_JOBS=${FORMAL_JOBS:-4} COVERAGE_JOBS=${COVERAGE_JOBS:-4} \
+  MUTANT_JOBS=${MUTANT_JOBS:-6}
 
 # Sub-makes run on their own, so that each target keeps its own parallelism,
 # and get the build folder back on their command line
