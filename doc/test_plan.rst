@@ -142,6 +142,25 @@ with its reason beside it.
 The README gives the stage times of the latest ``.ci/run`` (section
 "Results").
 
+The stages share the cores, so the run takes about their processor time over
+the number of cores, and each stage starts its longest work first so that
+none of it is left to run alone at the end. ``make formal`` starts the
+census-ring proof first and runs at a higher priority than the other stages.
+``make test`` and ``make coverage`` start the accuracy test, the two
+throughput strips and the longest random draws first, and ``make mutants``
+runs six rows at a time, the rows of ``unit-lbuf`` and ``unit-sel`` first,
+because their testbenches take longest to build. The unit testbenches are
+compiled at ``-Og``, which builds most of them in half the time of ``-O1`` or
+``-Os`` because their C++ is mostly testbench tasks inlined at every call, and
+``make mutants`` builds one testbench for each row. The ring proofs keep abc
+pdr, which was the fastest engine that proves the census ring on its own and
+on one core (606 s of processor time in ``make formal-lbuf-census-prove``,
+against 728 s with ``dc2`` and ``scorr`` before pdr). k-induction in smtbmc
+failed there at depth 100 with yices and bitwuzla, and boolector was slower,
+because gaps in the input let an unreachable state last for as many steps as
+the induction looks back. The ring covers use boolector, which reaches the
+same steps as yices in half the time or less.
+
 The targets below run outside CI. ``make synth`` and ``make pnr`` are
 described in the integration guide, section "Synthesis and layout".
 
@@ -2123,7 +2142,7 @@ wrote for that run, and the target fails if they cannot be read.
        bank access a cycle, positions inside the frame) are proved too.
    * - ``formal-lbuf-cover``
      - the same, with words and steps at full rate
-     - smtbmc, steps 86 to 95
+     - smtbmc boolector, steps 86 to 95
      - Two whole frames, a whole frame after a frame start that dropped words
        already in the ring, and a whole frame after an abort that did
    * - ``formal-lbuf-census-prove``
@@ -2134,7 +2153,7 @@ wrote for that run, and the target fails if they cannot be read.
        ending within 72 cycles of its start
    * - ``formal-lbuf-census-cover``
      - the same, with words and steps at full rate
-     - smtbmc, steps 76 to 78
+     - smtbmc boolector, steps 76 to 78
      - One whole frame, and a whole frame after a frame start or an abort that
        dropped words already in the ring
    * - ``formal-lbuf-agg-prove``
@@ -2148,7 +2167,7 @@ wrote for that run, and the target fails if they cannot be read.
        period above 2 without taking a word or a step
    * - ``formal-lbuf-agg-cover``
      - the same, with words and steps at full rate
-     - smtbmc, steps 52 to 54
+     - smtbmc boolector, steps 52 to 54
      - One whole frame, and a whole frame after a frame start or an abort that
        dropped words already in the ring
    * - ``formal-lbuf-agg-bound``
