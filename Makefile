@@ -9,13 +9,18 @@ SEED ?= 1
 BUILD_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
 # CI has the machine to itself, a shared machine takes two tests at a time
 TEST_JOBS ?= $(if $(CI),4,2)
+FORMAL_JOBS ?= $(TEST_JOBS)
 
 # Verilator testbench build shared by unit and top-level tests. A test must
 # exit non-zero on any failure and print MISMATCH for a data error and WATCHDOG
 # for a hung run, so that make mutants can tell a kill from a crash.
+# The C++ of a unit testbench is mostly its tasks, inlined at every call, so it
+# is compiled at -Og. That builds most units in half the time of -O1 or -Os,
+# which counts most in make mutants, where each table row builds one.
 VERILATOR := verilator
+UNIT_OPT := -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-Og -MAKEFLAGS OPT_GLOBAL=-Og
 VERILATOR_SIM := $(VERILATOR) --binary --assert --x-initial unique --x-assign unique \
-  -j $(BUILD_JOBS) -O2 -CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+  -j $(BUILD_JOBS) -O2 -CFLAGS -Og $(UNIT_OPT)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # $(call tmk_sim,NAME,TOP,SOURCES,VERILATOR_FLAGS,PLUSARGS) builds and runs one testbench
@@ -29,7 +34,8 @@ endef
 # $(eval $(call tmk_unit,NAME,TOP,SOURCES,SEEDS,FLAGS)) adds unit-NAME, which builds the
 # testbench TOP once into $(BUILD)/unit/NAME and runs it on each seed, passed as +seed=N.
 # FLAGS are added to the common Verilator options.
-UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2
+UNIT_VERILATOR := verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique -O2 \
+  $(UNIT_OPT)
 
 define tmk_unit
 UNIT_TESTS += unit-$(1)
@@ -66,9 +72,16 @@ ci:
 lint:
 	@BUILD=$(BUILD) tools/lint.sh
 
+# The longest targets of each list start first: $(call first,LONGEST,ALL)
+first = $(foreach target,$(1),$(filter $(target),$(2))) $(filter-out $(1),$(2))
+TEST_FIRST := test-top unit-lbuf unit-sel unit-agg unit-tcache
+FORMAL_FIRST := formal-lbuf-census-prove formal-lbuf-prove formal-equiv-m040 formal-lbuf-agg-prove \
+  formal-equiv-m041 formal-equiv-m010 formal-lbuf-agg-bound formal-equiv-m014
+
 test:
 	@mkdir -p $(BUILD)
-	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) \
+	  $(call first,$(TEST_FIRST),$(TOP_TESTS) $(MODEL_TESTS) $(UNIT_TESTS))
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -93,7 +106,7 @@ mutants:
 	@BUILD=$(BUILD) tools/mutants_run.sh
 
 formal:
-	@BUILD=$(BUILD) tools/run_tests.sh $(TEST_JOBS) $(FORMAL_TESTS)
+	@BUILD=$(BUILD) tools/run_tests.sh $(FORMAL_JOBS) $(call first,$(FORMAL_FIRST),$(FORMAL_TESTS))
 
 clean:
 	rm -rf $(BUILD)
