@@ -439,13 +439,13 @@ Layout area
 
 The layout area of one instance is the sum of the unit and part layouts of
 the README (section "Layout"), each counted as often as the RTL instantiates
-it, plus the logic of ``tmk_top``, ``tmk_vagg`` and ``tmk_hagg`` outside their
-units and lanes, which has no layout and is taken from ``make synth`` (14,256,
-17,303 and 18,982 cells). Each
-pass has sixteen lanes of one module, and ``tmk_hagg`` has one total-weight
-lane besides. The right tile cache is counted at the figures of the left one,
-whose sample FIFO is twice as deep, and the confidence instance of
-``tmk_post_plane`` at the area of the disparity instance.
+it. Every flop and gate of the synthesized block lies in one of these modules,
+because the tops of ``tmk_top``, ``tmk_tcache``, ``tmk_vagg``, ``tmk_hagg``,
+``tmk_sel`` and ``tmk_post`` only instantiate and wire. Each pass has sixteen
+lanes of one module, and ``tmk_hagg`` has one total-weight lane besides. The
+right tile cache is counted at the figures of the left one, whose sample FIFO
+is twice as deep, and the confidence instance of ``tmk_post_plane`` at the
+area of the disparity instance.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +458,10 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 2,763
      - 1
      - 2,763
+   * - ``tmk_top_read_skid``
+     - 203.6
+     - 1
+     - 203.6
    * - ``tmk_rd``
      - 514
      - 1
@@ -470,22 +474,22 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 1,715
      - 1
      - 1,715
+   * - ``tmk_tcache_fifo``
+     - 2,893
+     - 2
+     - 5,786
    * - ``tmk_tcache_tag``
      - 5,164
      - 2
      - 10,328
-   * - ``tmk_tcache_data`` (with its 16 macros)
-     - 7,509
-     - 2
-     - 15,018
    * - ``tmk_tcache_miss``
-     - 738
+     - 692.7
      - 2
-     - 1,476
-   * - ``tmk_tcache`` input and sample FIFOs
-     - 2,897
+     - 1,385.4
+   * - ``tmk_tcache_data`` (with its 16 macros)
+     - 7,541.8
      - 2
-     - 5,794
+     - 15,083.6
    * - ``tmk_cwgt_census``
      - 1,278
      - 1
@@ -498,10 +502,26 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 2,905
      - 1
      - 2,905
+   * - ``tmk_top_packet_skid``
+     - 2,571.6
+     - 1
+     - 2,571.6
+   * - ``tmk_vagg_issue``
+     - 1,137
+     - 1
+     - 1,137
    * - ``tmk_vagg_lane``
      - 5,751
      - 16
      - 92,016
+   * - ``tmk_vagg_out``
+     - 2,020.6
+     - 1
+     - 2,020.6
+   * - ``tmk_hagg_slot``
+     - 581.7
+     - 1
+     - 581.7
    * - ``tmk_hagg_lane``
      - 4,019
      - 16
@@ -510,10 +530,26 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 1,416
      - 1
      - 1,416
+   * - ``tmk_hagg_out``
+     - 2,605.3
+     - 1
+     - 2,605.3
+   * - ``tmk_sel_head``
+     - 470.2
+     - 1
+     - 470.2
    * - ``tmk_sel_tree``
      - 2,526
      - 1
      - 2,526
+   * - ``tmk_sel_best``
+     - 443.3
+     - 1
+     - 443.3
+   * - ``tmk_sel_finish``
+     - 1,539
+     - 1
+     - 1,539
    * - ``tmk_sel_norm``
      - 5,408
      - 1
@@ -522,14 +558,10 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 4,545
      - 1
      - 4,545
-   * - ``tmk_sel_finish``
-     - 1,539
+   * - ``tmk_sel_output``
+     - 686.8
      - 1
-     - 1,539
-   * - ``tmk_sel_glue_layout`` (``tmk_sel_best`` and the left result FIFO)
-     - 1,135
-     - 1
-     - 1,135
+     - 686.8
    * - ``tmk_post_lr`` (with its macro)
      - 2,194
      - 1
@@ -546,48 +578,32 @@ whose sample FIFO is twice as deep, and the confidence instance of
      - 150
      - 1
      - 150
-   * - ``tmk_vagg`` outside its lanes (``make synth``)
-     - 2,702.5
-     - 1
-     - 2,702.5
-   * - ``tmk_hagg`` outside its lanes (``make synth``)
-     - 2,841.7
-     - 1
-     - 2,841.7
-   * - ``tmk_top`` outside its units (``make synth``)
-     - 2,313.1
-     - 1
-     - 2,313.1
    * - Sum without ``tmk_lbuf``
      -
      -
-     - 246,991.3
-   * - ``tmk_lbuf`` (with its 104 macros)
-     - no passing layout
+     - 248,686.1
+   * - ``tmk_lbuf`` (with its 104 macros), fourth attempt, misses hold at BC
+     - 240,501.5
      - 1
-     - open
+     - 240,501.5
    * - One instance
      -
      -
-     - 246,991.3 plus ``tmk_lbuf``
+     - 489,187.6
    * - Four instances
      -
      - 4
-     - 987,965.2 plus four times ``tmk_lbuf``
+     - 1,956,750.4
 
-The sum is not formed while ``tmk_lbuf`` has no passing layout. With the area
-of its fourth attempt (240,501.5 um2), which is routed but misses hold, it
-would be 487,492.8 um2 for one instance and 1,949,971.2 um2 for four, against
-457,351 um2 for the whole design after ``make synth`` before buffering. The outlines of the 104 macros of
-``tmk_lbuf`` alone take 231,769.0 um2. Like
-the layout rows, every term counts logic cells and macros without fill, tap
-and decap cells, so the sum is not a die area (most units were laid out at a
-core utilization of 40%). It also leaves out the routing and the clock tree
-between units, and the input register, candidate masks and output gating of
-``tmk_sel``, which no layout holds (484 flops). The glue wrappers of
-``tmk_top``, ``tmk_vagg`` and ``tmk_hagg`` are laid out for their timing, and
-their area is not added, because the ``make synth`` terms above already count
-that logic.
+The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
+net with 0 DRC violations and met setup but misses hold at the fast corner, so
+the sum holds a layout that does not pass (section "Layout runs"). The whole
+design after ``make synth`` takes 457,219 um2 before buffering. The outlines
+of the 104 macros of ``tmk_lbuf`` alone take 231,769.0 um2. Like the layout
+rows, every term counts logic cells and macros without fill, tap and decap
+cells, so the sum is not a die area (most units were laid out at a core
+utilization of 40%). It also leaves out the routing and the clock tree between
+units.
 
 Driving the block
 =================
@@ -752,19 +768,19 @@ Synthesis and layout
 ====================
 
 ``make synth`` maps ``tmk_top`` at the shipping configuration with the RAM
-macros of the wrapper in 16 separate Yosys runs, one for the glue of
-``tmk_top``, one per distinct unit module (the two caches differ in their
+macros of the wrapper in 16 separate Yosys runs, one for ``tmk_top`` with
+its skid modules and the modules that the units instantiate besides lanes, one per distinct unit module (the two caches differ in their
 parameters) and one per distinct lane module. The sixteen lanes of each pass
 are one module, mapped once and instantiated sixteen times. Each part netlist
 is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
 are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
 against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
 combinational paths from an input to an output of each unit and fails on a
-chain of them through more than one unit. It gives 1,450,051 cells (545,056
-distinct), 457,351 um2 before buffering and +967.8 ps of worst setup and
+chain of them through more than one unit. It gives 1,449,516 cells (544,521
+distinct), 457,219 um2 before buffering and +967.8 ps of worst setup and
 recovery slack, with no combinational path from an input to an output through
-more than one unit. These figures come from a run on f06ad54, whose RTL differs
-from this tree's only inside assertion blocks, which synthesis does not read.
+more than one unit. These figures come from a run on be8f5de, whose RTL is
+this tree's.
 ``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
@@ -779,8 +795,8 @@ is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
 with the parameters that its unit gives it. The per-unit layouts cover
 placement, clock tree, routing and both corners inside each unit. Together
 with ``make synth`` they leave out the routing between units and the clock
-tree across units. Every unit, lane and part passes except ``tmk_lbuf`` (see
-`Layout runs`_). The README gives the figures of each run (section "Layout"),
+tree across units. Every unit, lane and part passes except ``tmk_lbuf``, which
+misses hold at the fast corner (see `Layout runs`_). The README gives the figures of each run (section "Layout"),
 and `Layout area`_ above sums them. An SoC flow can take the clock
 period and the port budgets from the SDC and the macro list from the RAM macro
 tables above.
@@ -794,62 +810,26 @@ differs only in its pixel width (``PixelBytes`` 1 against 2). The parts of the
 left tile cache, the one with the deeper sample FIFO, are laid out with the
 depths that it gives them (``make pnr PNR_UNIT=tmk_tcache_tag``, and likewise
 ``tmk_tcache_miss`` and ``tmk_tcache_data``). Their stage types default to the
-ones in ``tmk_pkg`` that ``tmk_tcache`` uses. The input and sample FIFOs of
-``tmk_tcache`` have no module of their own, so they run under the layout
-wrapper ``tmk_tcache_fifo_layout`` in ``syn/pnr/``. The total-weight lane of
+ones in ``tmk_pkg`` that ``tmk_tcache`` uses, and ``tmk_tcache_fifo`` holds
+its frame flush and sample FIFOs. The parts of ``tmk_vagg`` are
+``tmk_vagg_issue``, the lanes and ``tmk_vagg_out``, those of ``tmk_hagg`` are
+``tmk_hagg_slot``, the lanes and ``tmk_hagg_out``, and ``tmk_sel`` adds
+``tmk_sel_head``, ``tmk_sel_best`` and ``tmk_sel_output`` to its older parts.
+The skids and line-count strobes of ``tmk_top`` lie in ``tmk_top_read_skid``,
+and its column packet skid and frame flush in ``tmk_top_packet_skid``. The
+total-weight lane of
 ``tmk_hagg`` runs as ``make pnr PNR_UNIT=tmk_hagg_weight_lane``, a name that
 the configuration maps to ``tmk_hagg_lane`` with one group. A lane of
 ``tmk_vagg`` takes its lane index as an input.
 
-The configuration gives every run a core utilization of 40% except two.
+The configuration gives every run a core utilization of 40% except four.
 ``tmk_lbuf`` is 98% macro area, and its die is sized to a floorplan in which
 its banks are placed by hand (``syn/pnr/tmk_lbuf_macros.tcl``, see `Layout
-runs`_). ``tmk_top_glue_layout`` takes 20% (see `Glue wrappers`_). ``tmk_post_write`` is so small that the flow's floorplan
-rounds its core up to 53% utilization.
-
-Glue wrappers
--------------
-
-Logic outside the units, lanes and parts runs under layout wrappers in
-``syn/pnr/`` that only instantiate modules of the RTL, with the parameters and
-types that their units give them. The logic written in ``tmk_vagg``,
-``tmk_hagg`` and ``tmk_sel`` themselves has no layout. The three units cannot be
-laid out whole at a reduced size, because the package fixes their widths from
-the default configuration, so that logic would first need modules of its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Wrapper
-     - Holds
-     - Leaves out
-   * - ``tmk_sel_glue_layout``
-     - The merge loop stage ``tmk_sel_best`` and the 16-entry left result FIFO
-       of ``tmk_sel``
-     - The input register of ``tmk_sel`` (484 flops), the candidate masks, the
-       left credit count and the gating of the output valids (about 2,200
-       cells)
-   * - ``tmk_top_glue_layout``
-     - The three read request skids and the column packet skid of ``tmk_top``
-     - Nothing but wires, the frame flush and two line-count strobes
-   * - ``tmk_vagg_glue_layout``
-     - The output FIFO of ``tmk_vagg`` with its credit count
-     - The packet register, the stage registers, the column weight sum and the
-       rotation back to disparity order (7,168 cells and 1,678 flops)
-   * - ``tmk_hagg_glue_layout``
-     - The output FIFO of ``tmk_hagg`` with its credit count
-     - The input register, the window slot counters, the weight ordering and
-       the stage registers (4,201 cells and 546 flops)
-
-The cell and flop counts of what the wrappers leave out come from a Yosys run
-that kept the FIFOs as modules, which no make target repeats. The
-3,730 pins of ``tmk_top_glue_layout`` would not fit the die edge at the shared
-utilization, so it takes 20%.
-
-The wrappers repeat a few constants of their units (the left FIFO depth of
-``tmk_sel`` and the output FIFO stages of ``tmk_vagg`` and ``tmk_hagg``).
-``make lint`` checks that every wrapper elaborates against the synthesis
-build, but nothing checks that these constants stay equal to the units' own.
+runs`_). The column packet passes through ``tmk_top_packet_skid`` twice, 3,454
+pins in all, which would not fit its die edge at 40%, so it takes 20%, as does
+``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins).
+``tmk_post_write`` is so small that the flow's floorplan rounds its core up to
+53% utilization.
 
 Timing without placement
 ------------------------
@@ -870,9 +850,10 @@ from the other units it passes.
 Layout runs
 -----------
 
-``tmk_lbuf`` has no passing layout after four attempts (``make pnr
-PNR_UNIT=tmk_lbuf`` on 6f751cb, on 39982b4, and twice on 56664ba with the
-floorplan of 8bcf001). The flow's synthesis gives
+``tmk_lbuf`` has no passing layout after five attempts (``make pnr
+PNR_UNIT=tmk_lbuf`` on 6f751cb, on 39982b4, twice on 56664ba with the
+floorplan of 8bcf001, and on 6882437), and its hold miss at the fast corner is
+a listed issue of this release. The flow's synthesis gives
 53,249 cells and its 104 macros (234,731 um2, almost all of it macro area),
 and the die at 60% is 631 um square. In the first attempt the resizer buffered
 long nets along routes that cross the 166 um tall macros of the aggregation
@@ -931,10 +912,19 @@ columns, reaches the column register about 300 ps after the bank registers
 (948 against 636 ps on the worst path at BC), and the flow repairs hold only
 at the clock tree, on estimated wires with a margin of 20 ps, because the
 repair after global routing is skipped for every unit (``SKIP_INCREMENTAL_REPAIR``
-in ``syn/pnr/config.mk``). The routed wires took away more than that margin. A
-fifth attempt would give this unit a hold margin of about 150 ps at the clock
-tree, or its repair after global routing, and then needs the same four hours
-of routing.
+in ``syn/pnr/config.mk``). The routed wires took away more than that margin.
+
+The fifth attempt (on 6882437) gave this unit alone a hold margin of 150 ps at
+the clock-tree repair (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). The
+repair started from 8,262 endpoints below its target, the worst at −303.2 ps,
+and after 64 minutes still reported −93.0 ps (−1,645.5 ps in total) while it
+went on inserting buffers without gain, on the paths from the macro read data
+into the read hold registers of the aggregation banks
+(``u_agg_ring.gen_bank[20].u_ram.gen_macros.hold_q``, ``syn/asap7/tmk_ram_sp.sv``).
+It was stopped there. A margin alone therefore does not close this unit. What
+remains untried is a clock tree or floorplan that brings the column registers'
+clock to the banks', or the repair after global routing for this unit, each
+followed by about four hours of routing alone on the machine.
 
 A reduced size would not make the routing smaller. The frame width is the
 only size that the configuration can shrink, because the bank counts, the
@@ -1022,10 +1012,6 @@ layout and other builds.
      - 235050c
      - equivalent RTL, former wrapper, ``cfg_i`` mapped
      - 69
-   * - ``tmk_tcache_fifo_layout``
-     - 1ad3c99
-     - identical
-     - 100
    * - ``tmk_cwgt_census``
      - 591bf05
      - equivalent, ``cfg_i`` mapped
@@ -1101,7 +1087,10 @@ and a proof on the gate netlists of ``tmk_tcache_miss`` was stopped after
 that the flow elaborated in each run, the part inside the wrapper against the
 part on this tree, and proves them equivalent. Their layout figures belong to
 gates that compute the same but are not this tree's netlist, so cells, area
-and slack of these two rows would change somewhat in a new layout.
+and slack of these two rows would change somewhat in a new layout, so both
+were laid out again on be8f5de, whose RTL is this tree's, and the README
+gives those runs. The rows of ``tmk_tcache_fifo``, ``tmk_top_packet_skid`` and
+the other new modules ran on this tree's RTL and need no carry.
 
 The runs cover synthesis and the SDC only. The layout settings of
 ``syn/pnr/config.mk`` are those of each row's own commit, and one of them has
