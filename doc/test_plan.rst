@@ -2384,9 +2384,11 @@ among 58 to 300, before any row ran, because its five lines fall in five parts
 of the unit's behaviour where nearby seeds drew mostly reset values and APB
 read lines. The requirements ask for lines drawn once, so these five rows are a
 chosen draw, not a blind one. ``tmk_vagg`` has three live rows and
-``tmk_hagg`` five. m065, a reset value in
-``tmk_hagg``, is killed only by the configuration assertion of ``tmk_hagg``,
-not by a comparison of ``unit-agg``.
+``tmk_hagg`` five. Rows keep their numbers when
+their line moves to another file: m015 and m063 now lie in ``tmk_vagg_issue``,
+m040 and m065 in ``tmk_hagg_slot``, and m066 stays in ``tmk_hagg``. m065, a
+reset value in ``tmk_hagg_slot``, is killed only by an assertion of
+``tmk_hagg_slot``, not by a comparison of ``unit-agg``.
 
 Package functions
 -----------------
@@ -2449,6 +2451,20 @@ mutated runs stop at their first error and m069 runs the two seeds of
 ``unit-post`` in about a second. The four rows add about 280 s of row time to
 ``make mutants``, about 70 s of the stage when four rows run side by side as
 in CI, and more if a ``tb_lbuf`` build is the last to start.
+
+Refactoring and layout carry
+============================
+
+Two groups of targets check that a change of structure left the logic as it
+was, and neither is part of CI, because both need the repository's history.
+``make formal-refactor`` proves with eqy that ``tmk_vagg``, ``tmk_hagg``,
+``tmk_sel``, ``tmk_top``, the left and right ``tmk_tcache`` and ``tmk_regs``
+are equivalent to their versions at 6d48f11, before their logic moved into
+modules of their own (``formal/refactor``, one ``.eqy`` file per unit, and
+``make formal-refactor-<unit>`` for one). ``make layout-carry`` runs the flow's
+synthesis of each layout row that ran on an earlier tree, at that tree and at
+this one, and compares the netlists, or proves them equivalent in Yosys where
+they differ (``syn/pnr/carry.mk``, integration guide, section "Layout runs").
 
 Netlist runs
 ============
