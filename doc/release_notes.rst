@@ -10,10 +10,16 @@ disparity plane of 128 levels and an 8-bit confidence plane. Software drives it
 through APB4 registers and one level interrupt. The engine evaluates 16
 disparities a cycle and is aimed at 400 MHz on ASAP7. Version 1.0 (``ID``
 0x544D4B10) contains every unit at its final microarchitecture. It is a
-release candidate, because the layout check is not met for two parts of the
-block: ``tmk_lbuf``, which misses hold at the fast corner, and the logic of
-``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` outside their lanes and parts,
-which has no layout.
+release candidate, because the layout check is not met for one part of the
+block: ``tmk_lbuf`` misses hold at the fast corner by 85.5 ps after five
+attempts. Every other unit, lane and part passes its layout.
+
+The sign-off runs measured the RTL of this tree on three commits whose
+``rtl`` and ``syn`` folders are the same as this tree's: ``make synth``,
+``make netlist-x``, ``make netlist-test`` and the layouts of
+``tmk_top_packet_skid``, ``tmk_tcache_fifo``, ``tmk_tcache_data`` and
+``tmk_tcache_miss`` on be8f5de, ``make full-frame`` on 7d2d50a, and
+``.ci/run`` on 5e7434b.
 
 Tested configurations
 =====================
@@ -33,8 +39,7 @@ Results
 =======
 
 The limits are the specification's. The README gives the conditions of each
-figure and the RTL of each layout run (section "Results"). Rows marked f06ad54
-were measured on that tree, whose RTL differs only inside assertions.
+figure and the RTL of each layout run (section "Results").
 
 .. csv-table::
    :header: "Figure", "Limit", "Result", "Measured by"
@@ -64,18 +69,18 @@ were measured on that tree, whose RTL differs only inside assertions.
    killed, 9 proved, 0 waived, 6 removed with their lines", "``make mutants``,
    ``make formal``"
    "Whole design with the RAM macros, slow corner at 2,500 ps, no placement", "no
-   negative slack, no combinational path through two units", "1,450,051 cells, 457,351
-   um2, +967.8 ps, 0 paths", "``make synth`` (f06ad54)"
+   negative slack, no combinational path through two units", "1,449,516 cells, 457,219
+   um2, +967.8 ps, 0 paths", "``make synth`` (be8f5de)"
    "Layout of each unit at 2,500 ps", "every net routed, no DRC violation, no negative
-   setup or hold slack", "met by 26 units, lanes, parts and glue wrappers.
-   ``tmk_lbuf`` missed in four attempts. The fourth routed with 0 violations and
+   setup or hold slack", "met by every unit, lane and part but one.
+   ``tmk_lbuf`` missed in five attempts. The fourth routed with 0 violations and
    +244.4 ps of setup slack at WC, and missed hold at BC by 85.5 ps", "``make
    pnr PNR_UNIT=<unit>``"
    "Synthesized netlist leaving reset from an unknown state in Icarus", "every control
    output known", "8 of 8, aggregation lanes left unknown", "``make netlist-x``
-   (f06ad54)"
-   "Synthesized netlist in one top-level test", "pass", "``path_16x16_d16`` and
-   ``full_radial_random_census`` pass", "``make netlist-test`` (f06ad54)"
+   (be8f5de)"
+   "Synthesized netlist in one top-level test", "pass", "``path_16x16_d16``
+   passes", "``make netlist-test`` (be8f5de)"
    "Lint and elaboration", "no warning without a written reason, no latch, loop,
    undriven or multiply driven net", "pass", "``make lint``, ``make elab``"
 
@@ -85,13 +90,13 @@ Known issues
 The README lists each known issue with its reason and where it is described
 (section "Known issues"). In short:
 
-* Layout. ``tmk_lbuf`` misses the layout check after four attempts, the best
+* Layout. ``tmk_lbuf`` misses the layout check after five attempts, the best
   routed with 0 DRC violations and +244.4 ps of setup slack but 85.5 ps short
-  of hold at BC, and the logic of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel``
-  outside their lanes and parts has no layout, so the whole-block area is not
-  formed. The passing layouts ran on earlier trees and stand by argument, the
-  whole-design timing has no placement or hold check, and the layout wrappers
-  repeat unit constants that no check keeps equal.
+  of hold at BC, and a hold margin of 150 ps at the clock tree did not close
+  it. The whole-block area of 489,187.6 um2 for one instance holds that
+  layout. Nineteen passing layouts ran on earlier trees and are carried by
+  identical or equivalent synthesis (``make layout-carry``), and the
+  whole-design timing has no placement or hold check.
 * Netlist runs. The netlist test has no X propagation or timing, and the reset
   check leaves the aggregation lanes unknown to fit in memory.
 * Proofs. The line-buffer ring is proved at small sizes only, apart from the

@@ -11,9 +11,9 @@ so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
 [release notes](doc/release_notes.rst) list the configurations tested, the
 results against the limits and the known issues. The tree is a release
-candidate, because the layout check of `make pnr` is not met for two parts of
-the block: `tmk_lbuf`, which misses hold at the fast corner, and
-`tmk_top_packet_skid`, whose layout has not finished (see the known issues).
+candidate, because the layout check of `make pnr` is not met for one part of
+the block: `tmk_lbuf`, which misses hold at the fast corner by 85.5 ps after
+five attempts (see the known issues). Every other unit, lane and part passes.
 The logic that was written in the top modules of `tmk_vagg`, `tmk_hagg`,
 `tmk_sel`, `tmk_tcache` and `tmk_top` now lies in modules of its own, and each
 of these units only instantiates and wires. `make formal-refactor` proves each
@@ -72,8 +72,9 @@ fixed-point reference model in `dv/model`.
   burst's AWVALID.
 - Shadowed configuration with a pending START, two acknowledged frame records,
   configuration checks, abort, AXI error handling and per-frame counters.
-- Skid buffers in `tmk_top` and a registered abort keep every combinational
-  path from an input to an output inside one unit.
+- Skid buffers between the units (`tmk_top_read_skid` and
+  `tmk_top_packet_skid`) and a registered abort keep every combinational path
+  from an input to an output inside one unit.
 
 The default census pattern has six points at (DX, DY) = (-2, -3), (2, -3),
 (-3, 0), (3, 0), (-2, 3) and (2, 3). The default weight table gives 64 at
@@ -112,10 +113,9 @@ Large inputs are rendered at run time by the harness.
 Every figure below was measured by the make target named in its row. The rows
 of `make test`, `make coverage`, `make formal` and `make mutants` come from the
 `.ci/run` of 3fa1c14 described below. The row of
-`make full-frame` comes from a clone of this tree's RTL (e12ae3a), and those of
-`make synth`, `make netlist-x` and `make netlist-test` from a clone of f06ad54.
-Its RTL differs from this tree's only inside the assertion blocks of three
-files (43cfaf6), which synthesis does not read. The rows of `make
+`make full-frame` comes from a clone of 7d2d50a, and those of
+`make synth`, `make netlist-x` and `make netlist-test` from a clone of be8f5de.
+The RTL of both is this tree's. The rows of `make
 model-accuracy`, `make model-tuning` and `make synth UNIT=<module>` come from
 earlier runs that were not repeated on this tree. The reference model and its
 targets have not changed since the first two ran, and the third kind compares
@@ -142,11 +142,11 @@ reset settings shows the whole-frame rate with them on).
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | 23 targets, all unbounded: the read tracker at sixteen IDs; the line-buffer ring at 3x5 pixels on 4 banks, at 2x9 pixels on 8 banks with reach 3, and in the aggregation ring's shape (row pad 0, frame pad equal to the reach) at 2x9 pixels on 8 banks with reach 3 and any pixel period from 2 to 8, with its frame bound at the aggregation ring's own 32 banks and reach 15; nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, m024 at a reduced size); the frame-end fault of `tmk_post_write` proved equivalent by a SymbiYosys miter | every property proved | `make formal` |
 | Mutant table of deliberate test bugs | 58 rows: 43 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
-| Whole design after synthesis, shipping configuration | 1,450,051 cells in all and 545,056 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,351 um2 with the RAM macros (before buffering); of these the glue outside the parts is 14,256 cells and 2,313.1 um2 in `tmk_top`, 17,303 and 2,702.5 in `tmk_vagg` and 18,982 and 2,841.7 in `tmk_hagg`; 955 s with two runs at a time beside a layout and the test suite, peak 5.3 GB | none | `make synth` (f06ad54) |
-| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 of 276,911 endpoints failing | 0 | `make synth` (f06ad54) |
-| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (f06ad54) |
-| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 41 s and 3.34 GB, vvp 25 s and 1.00 GB | every control output known | `make netlist-x` (f06ad54) |
-| `path_16x16_d16` on the whole synthesized netlist, then `full_radial_random_census` on the same build | both pass, 0 of 256 and 0 of 4,608 pixels differing from the model; build 940 s beside a layout, largest step 2.05 GB (Verilator on `tmk_sel`), runs 10 s and 97 s | pass | `make netlist-test` (f06ad54) |
+| Whole design after synthesis, shipping configuration | 1,449,516 cells in all and 544,521 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,219 um2 with the RAM macros (before buffering); 585 s with two runs at a time beside three layouts, peak 5.3 GB | none | `make synth` (be8f5de) |
+| Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 endpoints failing | 0 | `make synth` (be8f5de) |
+| Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (be8f5de) |
+| Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 27 s and 3.33 GB, vvp 26 s and 0.99 GB | every control output known | `make netlist-x` (be8f5de) |
+| `path_16x16_d16` on the whole synthesized netlist | pass, 0 of 256 pixels differing from the model, run 8.3 s | pass | `make netlist-test` (be8f5de) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
@@ -183,8 +183,8 @@ no layout.
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
-| `tmk_tcache_data` (left cache, with its 16 macros) | 13,024 | 7,509 | 40.6% | +854.0 | +9.5 | 0 | pass | 94281d2, under the former layout wrapper, logic unchanged since |
-| `tmk_tcache_miss` (left cache) | 5,507 | 738 | 41.4% | +702.5 | +40.5 | 0 | pass | 235050c, under the former layout wrapper, logic unchanged since |
+| `tmk_tcache_data` (left cache, with its 16 macros) | 13,694 | 7,542 | 40.9% | +699.9 | +17.4 | 0 | pass | be8f5de |
+| `tmk_tcache_miss` (left cache) | 5,029 | 693 | 41.6% | +583.2 | +40.3 | 0 | pass | be8f5de |
 | `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,159 | 1,137 | 35.9% | +928.5 | +23.1 | 0 | pass | 96b89e2 |
 | `tmk_vagg_out` (rotation to disparity order and output FIFO of `tmk_vagg`) | 13,630 | 2,021 | 40.9% | +808.3 | +35.1 | 0 | pass | 96b89e2 |
 | `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,883 | 582 | 42.3% | +963.5 | +45.8 | 0 | pass | 6f722b6 |
@@ -193,8 +193,8 @@ no layout.
 | `tmk_sel_best` (merge loop stage of `tmk_sel`) | 3,456 | 443 | 42.1% | +1,004.0 | +35.4 | 0 | pass | 795b5e4 |
 | `tmk_sel_output` (left result FIFO, left credit count and output gating of `tmk_sel`) | 4,844 | 687 | 40.2% | +1,201.5 | +45.6 | 0 | pass | 795b5e4 |
 | `tmk_top_read_skid` (read request skids and line-count strobes of `tmk_top`) | 1,459 | 204 | 45.5% | +1,410.4 | +40.6 | 0 | pass | 795b5e4 |
-| `tmk_top_packet_skid` (column packet skid and frame flush of `tmk_top`) | not reached | not reached | 20% | not reached | not reached | not reached | not finished (the first run was stopped by the kernel's memory killer in detailed routing beside other runs, the second was stopped for lack of time) | 795b5e4 |
-| `tmk_tcache_fifo` (frame flush and sample FIFOs of the left tile cache) | not reached | not reached | 40% | not reached | not reached | not reached | not finished (stopped in detailed routing for lack of time) | 7d2d50a |
+| `tmk_top_packet_skid` (column packet skid and frame flush of `tmk_top`) | 17,920 | 2,572 | 22.7% | +1,023.9 | +40.6 | 0 | pass | be8f5de |
+| `tmk_tcache_fifo` (frame flush and sample FIFOs of the left tile cache) | 19,843 | 2,893 | 40.5% | +838.7 | +44.4 | 0 | pass | be8f5de |
 | `tmk_lbuf` (with its 104 macros), first attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (detailed placement, setup) | 6f751cb, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), second attempt | 53,353 after synthesis | 234,731 after synthesis | 60.5% | −400.6 after placement, no clock tree | not reached | not reached | fail (stopped in detailed placement, setup) | 39982b4, RTL changed since |
 | `tmk_lbuf` (with its 104 macros), third attempt, registered columns and banks placed by hand | 61,369 after synthesis | 236,110 after synthesis | 51% | +90.2 after the clock tree, estimated wires | +20.0 after the clock tree | 15,883 after the first routing iteration, 3,265 at 80% of the second | fail (stopped in detailed routing) | 56664ba with the floorplan of 8bcf001, RTL changed since only in assertions |
@@ -223,21 +223,23 @@ other units and in the hold margin. "RTL changed since only in an assertion"
 means that the change lies inside an assertion block, which neither synthesis
 nor the layout reads. The RTL column names the commit of the clone that ran the
 layout. The [integration guide](doc/integration.rst) gives the parts and
-utilizations (section "Synthesis and layout"), the glue wrappers ("Glue
-wrappers"), the attempts of `tmk_lbuf` and why the older rows stand, with the
+utilizations (section "Synthesis and layout"), the attempts of `tmk_lbuf` and why the older rows stand, with the
 changes of the package and of the hold margin ("Layout runs"), and the
-whole-block area sum ("Layout area").
+whole-block area sum ("Layout area"). The layout areas of the units, lanes
+and parts, each counted as often as the RTL instantiates it, sum to
+248,686.1 um2 without `tmk_lbuf`, and with the 240,501.5 um2 of its fourth
+attempt, which misses hold, to 489,187.6 um2 for one instance and
+1,956,750.4 um2 for four.
 
 ## Known issues
 
-- `tmk_lbuf` misses the layout check after five attempts. A fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks (`u_agg_ring.gen_bank[20].u_ram.gen_macros.hold_q`) while it went on inserting buffers without gain, so a margin alone does not look sufficient. The best attempt is still the fourth (`make pnr PNR_UNIT=tmk_lbuf`), so the whole-block area is not formed. The best, the fourth, routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin (integration guide, section "Layout runs").
-- `tmk_top_packet_skid` and `tmk_tcache_fifo`, which now hold the column packet skid and frame flush of `tmk_top` and the sample FIFOs of the tile cache, have no finished layout (`make pnr PNR_UNIT=<module>`). The first run of `tmk_top_packet_skid` was stopped by the kernel's memory killer in detailed routing beside other runs, and both later runs were stopped for lack of time. The other eight new modules pass. The layout table's rows of the former glue wrappers and of the tile-cache FIFO wrapper are gone with the wrappers.
-- Every passing layout of the earlier units ran on an earlier tree. `make layout-carry` shows for each of the 22 rows that the flow's synthesis on this tree's RTL of 6d48f11 gives the same netlist (17 rows) or one proved equivalent by Yosys (5 rows), but `tmk_tcache_data` and `tmk_tcache_miss` now map to other gates (12,745 and 4,879 cells against 12,629 and 5,412), so their figures belong to the older gates, and `tmk_tcache_fifo_layout` is replaced by `tmk_tcache_fifo`, whose layout has not finished. The RTL of `tmk_regs` changed after its run only in names, proved by `make formal-refactor-tmk_regs`, and `make layout-carry-tmk_regs` was not rerun on it (integration guide, section "Layout runs").
+- `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
+- Nineteen passing layout rows ran on an earlier tree. `make layout-carry` shows for each that the flow's synthesis on this tree's RTL of 6d48f11 gives the same netlist (16 rows) or one proved equivalent by Yosys (3 rows). `tmk_tcache_data` and `tmk_tcache_miss`, whose gates changed, were laid out again on this tree. The RTL of `tmk_regs` changed after its run only in names, proved by `make formal-refactor-tmk_regs`, and `make layout-carry-tmk_regs` was not rerun on it (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
 - The line-buffer ring is proved at small sizes only, because larger proofs did not converge. At the aggregation ring's own 32 banks and reach 15 only the frame bound at pixel period 2 is proved, its other properties at 8 banks and reach 3 in the same shape, and wider frames and the bank rotation of `tmk_lbuf` are checked only in simulation. The cover searches are bounded, and the read-tracker proof assumes that the clients and the memory keep their rules and leaves out the arbitration order between clients (test plan, section "Formal proofs").
-- Of the nine mutants proved equivalent, m024 is proved only at a 2 KB cache, because the shipping 16 KB took 540 s in `make formal-equiv-m024`, m027 and m040 only for the synthesized design, because only assertions read their logic, and m041 only at the shipping parameters. m065 is killed only by an assertion of `tmk_hagg` (test plan, sections "Formal proofs" and "Mutants").
+- Of the nine mutants proved equivalent, m024 is proved only at a 2 KB cache, because the shipping 16 KB took 540 s in `make formal-equiv-m024`, m027 and m040 only for the synthesized design, because only assertions read their logic, and m041 only at the shipping parameters. m065 is killed only by the configuration assertion of `tmk_hagg_slot` (test plan, sections "Formal proofs" and "Mutants").
 - The five mutant rows of `tmk_regs` (m058 to m062) come from a seed picked among 58 to 300 for the spread of its lines over the unit's behaviour, before any row ran, so they are a chosen draw rather than one drawn once as the requirements ask (test plan, section "Mutants").
 - Two of the six lines of `tmk_pkg` that the mutant draw offers have no row (the 4 KB comparison of the burst length and the weight code past the end of the table), because the draw of four package rows (m069 to m072) did not land on them (test plan, section "Mutants").
 - `make coverage` excludes nine points, each with its reason in `dv/coverage/exclusions.txt`, and leaves out the two throughput strips to keep the stage near ten minutes (test plan, section "Line and branch coverage").
