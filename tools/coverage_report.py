@@ -10,6 +10,8 @@ from collections import defaultdict
 
 UNITS = ["tmk_regs", "tmk_rd", "tmk_mesh", "tmk_tcache", "tmk_remap", "tmk_lbuf", "tmk_cwgt", "tmk_vagg",
          "tmk_hagg", "tmk_sel", "tmk_post"]
+# Parts of tmk_top that sit in modules of their own
+TOP_PARTS = {"u_read_skid", "u_packet_skid"}
 ARM_KINDS = {"if", "elsif", "else", "case"}
 RUN_RESULT = re.compile(r"^(\S+)\s+(PASS|FAIL|KNOWN ISSUE|not run)")
 
@@ -83,7 +85,9 @@ def unit_of(hierarchy):
     if "u_top" not in parts:
         return None
     below = parts[parts.index("u_top") + 1:]
-    return "tmk_" + re.sub(r"_(left|right)$", "", below[0][2:]) if below else "tmk_top"
+    if not below or below[0] in TOP_PARTS:
+        return "tmk_top"
+    return "tmk_" + re.sub(r"_(left|right)$", "", below[0][2:])
 
 
 def check_cover_points(logs, run):
@@ -223,10 +227,14 @@ def main():
     arms = defaultdict(int)
     lines = defaultdict(int)
     dropped = defaultdict(int)
+    unknown = set()
     points = parse_points(args.data)
     for point in points:
         path, line, unit = point.get("f", ""), int(point.get("l", 0)), unit_of(point.get("h", ""))
         if not path.startswith("rtl/") or unit is None:
+            continue
+        if unit not in UNITS + ["tmk_top", "tmk_pkg"]:
+            unknown.add(point.get("h", ""))
             continue
         kind, comment = point.get("page", "").split("/")[0], point.get("o", "")
         reason = excluded(path, line, comment)
@@ -267,6 +275,10 @@ def main():
     if totals[1] and totals[3]:
         print(f"{'all':<12} {totals[0]:>7}/{totals[1]:<7} {100.0 * totals[0] / totals[1]:6.1f} "
               f"{totals[2]:>7}/{totals[3]:<7} {100.0 * totals[2] / totals[3]:6.1f}")
+
+    for hierarchy in sorted(unknown):
+        print(f"  UNKNOWN  {hierarchy} belongs to no unit of the report")
+        ok = False
 
     # An exclusion left behind by a moved line matches nothing or hides a reached point
     for index, (file, first, last, kind, category) in enumerate(exclusions):
