@@ -252,3 +252,4 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
 - The 6% accuracy limit counts only valid non-occluded pixels more than one level off, as the specification defines it (section "Accuracy"). A reading that also counted invalid pixels would miss it, at a strict rate of 26.78% (`make test`, `accuracy_320x240_d64`).
+- A reading of the split modules left these weaknesses in the RTL. The handshake assertions of `tmk_top_read_skid` and `tmk_top_packet_skid` are new, so the equivalence proofs, which ignore assertions, say nothing of them, and their flush assertions repeat those of `tmk_skid`. Eight new modules copy a `SYNCASYNCNET` waiver that `rtl/lint_waivers.vlt` already gives every file. The side fields of a horizontal group pass between `tmk_hagg_slot` and `tmk_hagg_out` as seven loose ports, not one struct. `tmk_vagg_lane` and `tmk_hagg_lane` state their stage counts as literals beside `VaggStages` and `$clog2(Window)`. The decode and checks of `tmk_regs` still index the stride registers from `RegPlaneFirst`, not by their new names. `tmk_vagg_out` takes `ndisp_i` only to recompute the group count for an assertion, and `tmk_tcache_fifo` names two outputs `input_*`.
