@@ -87,7 +87,8 @@ def unit_of(hierarchy):
     below = parts[parts.index("u_top") + 1:]
     if not below or below[0] in TOP_PARTS:
         return "tmk_top"
-    return "tmk_" + re.sub(r"_(left|right)$", "", below[0][2:])
+    # Verilator joins the paths of like instances with a wildcard (u_tcache_*t)
+    return "tmk_" + re.sub(r"_(left|right|\*.*)$", "", below[0][2:])
 
 
 def check_cover_points(logs, run):

@@ -152,16 +152,15 @@ reset settings shows the whole-frame rate with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
-`.ci/run` passed on a clean clone of 3fa1c14 with an empty HOME in 1,581 s.
-It ran beside the last steps of the `tmk_lbuf` layout, whose detailed routing
-held 17 to 20 GB of the machine's 24 GB when the run began, so part of it went
-to swap. The stages ran side by side and passed at lint 265 s, elab 261 s,
-formal 985 s, test 1,205 s, coverage 1,391 s and mutants 1,581 s, with 111
-top-level tests in the list and 109 of them under coverage. An earlier run on
-99c7826 with the machine to itself took 729 s, before the proofs of the
-aggregation ring and the frame-end fault, the shipping-size proof of m014, the
-four package mutant rows and six top-level tests were added. Later commits
-change only documents.
+`.ci/run` on a clean clone of e506a58 with an empty HOME took 839 s (lint 114 s,
+elab 130 s, formal 364 s, then test, coverage and mutants side by side), with
+the machine otherwise idle. Every stage passed but coverage, whose report
+failed on tile-cache points whose instance paths Verilator had joined with a
+wildcard. The report was fixed for those paths (they now count in
+`tmk_tcache`) and run again on that run's merged data, where it passes with
+1,628 of 1,628 lines and 906 of 906 branches. The whole of `.ci/run` was not
+repeated after that fix. The other rows of `make test`, `make coverage`,
+`make formal` and `make mutants` below come from the run of 3fa1c14.
 
 ### Layout
 
