@@ -10,6 +10,8 @@ from collections import defaultdict
 
 UNITS = ["tmk_regs", "tmk_rd", "tmk_mesh", "tmk_tcache", "tmk_remap", "tmk_lbuf", "tmk_cwgt", "tmk_vagg",
          "tmk_hagg", "tmk_sel", "tmk_post"]
+# Rows of the report: the units, then tmk_top and the package functions
+REPORT_UNITS = UNITS + ["tmk_top", "tmk_pkg"]
 # Parts of tmk_top that sit in modules of their own
 TOP_PARTS = {"u_read_skid", "u_packet_skid"}
 ARM_KINDS = {"if", "elsif", "else", "case"}
@@ -234,7 +236,7 @@ def main():
         path, line, unit = point.get("f", ""), int(point.get("l", 0)), unit_of(point.get("h", ""))
         if not path.startswith("rtl/") or unit is None:
             continue
-        if unit not in UNITS + ["tmk_top", "tmk_pkg"]:
+        if unit not in REPORT_UNITS:
             unknown.add(point.get("h", ""))
             continue
         kind, comment = point.get("page", "").split("/")[0], point.get("o", "")
@@ -256,7 +258,7 @@ def main():
           f"by {len(exclusions)} listed exclusions ({args.exclude})")
     print(f"\n{'unit':<12} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}  result (limit {args.limit:g}%)")
     totals = [0, 0, 0, 0]
-    for unit in UNITS + ["tmk_top", "tmk_pkg"]:
+    for unit in REPORT_UNITS:
         line_counts = [count for key, count in lines.items() if key[0] == unit]
         arm_counts = [count for key, count in arms.items() if key[0] == unit]
         if unit in ("tmk_top", "tmk_pkg") and not line_counts and not arm_counts:
