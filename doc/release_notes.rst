@@ -18,8 +18,11 @@ The sign-off runs measured the RTL of this tree on three commits whose
 ``rtl`` and ``syn`` folders are the same as this tree's: ``make synth``,
 ``make netlist-x``, ``make netlist-test`` and the layouts of
 ``tmk_top_packet_skid``, ``tmk_tcache_fifo``, ``tmk_tcache_data`` and
-``tmk_tcache_miss`` on be8f5de, ``make full-frame`` on 7d2d50a, and
-``.ci/run`` on 5e7434b.
+``tmk_tcache_miss`` on be8f5de, and ``make full-frame`` on 7d2d50a.
+``.ci/run`` on e506a58 passed every stage but coverage, whose report failed on
+instance paths that Verilator joins with a wildcard. The fixed report passes
+on that run's data, and the whole of ``.ci/run`` was not repeated after the
+fix (README, section "Results").
 
 Tested configurations
 =====================
