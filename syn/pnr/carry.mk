@@ -10,24 +10,14 @@ CARRY_DIR = $(BUILD)/carry
 
 # Unit and commit of each passing layout row
 CARRY_ROWS := tmk_regs:1afcc80 tmk_rd:1afcc80 tmk_mesh:591bf05 tmk_remap:591bf05 \
-  tmk_tcache_tag:e58f2aa tmk_tcache_data:94281d2 tmk_tcache_miss:235050c \
-  tmk_tcache_fifo_layout:1ad3c99 tmk_cwgt_census:591bf05 tmk_cwgt_vweight:b1975c0 \
+  tmk_tcache_tag:e58f2aa tmk_tcache_data:be8f5de tmk_tcache_miss:be8f5de \
+  tmk_cwgt_census:591bf05 tmk_cwgt_vweight:b1975c0 \
   tmk_cwgt_hweight:b1975c0 tmk_vagg_lane:b1975c0 tmk_hagg_lane:591bf05 \
   tmk_hagg_weight_lane:b1975c0 tmk_post_lr:5fb8fbc tmk_post_median:85e7a84 \
   tmk_post_plane:1ad3c99 tmk_post_write:ea7328a tmk_sel_tree:591bf05 tmk_sel_norm:591bf05 \
   tmk_sel_ring:591bf05 tmk_sel_finish:1afcc80
 CARRY_UNITS := $(foreach row,$(CARRY_ROWS),$(firstword $(subst :, ,$(row))))
 carry_commit = $(lastword $(subst :, ,$(filter $(1):%,$(CARRY_ROWS))))
-
-# Two tile-cache parts ran under former layout wrappers, which held the part
-# as u_data or u_miss. ABC maps them differently on this tree, so their
-# equivalence is proved on the RTL that the flow elaborated in each run.
-CARRY_THEN_UNIT_tmk_tcache_data := tmk_tcache_data_layout
-CARRY_THEN_UNIT_tmk_tcache_miss := tmk_tcache_miss_layout
-CARRY_INSTANCE_tmk_tcache_data := u_data
-CARRY_INSTANCE_tmk_tcache_miss := u_miss
-CARRY_LEVEL_tmk_tcache_data := rtl
-CARRY_LEVEL_tmk_tcache_miss := rtl
 
 # $(call carry_synth,ROOT,UNIT,DIR): the flow's synthesis of UNIT from the tree at ROOT
 define carry_synth
