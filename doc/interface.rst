@@ -6,10 +6,13 @@ Temuka-SDE reads a rectification mesh and a left and a right YUV 4:2:0 frame
 from memory, rectifies both frames, matches them with census costs aggregated
 under adaptive colour weights, and writes a disparity plane and a confidence
 plane back to memory. Software programs it through an APB4 register window and
-starts one frame at a time. This document is the contract for the RTL, the
+starts one frame at a time. A mode bit chooses per frame between the
+adaptive-support-weight aggregation (ASW mode, the reset value) and semi-global
+matching over four paths (SGM mode). This document is the contract for the RTL, the
 reference model and the tests. Everything seen at the ports, in the registers
 and in memory is defined here, bit for bit. It specifies release 1.0 of the
-block, which the ``ID`` register reports as major version 1, minor version 0.
+block with SGM mode added, which the ``ID`` register reports as major version
+1, minor version 1.
 
 The left image is the reference view. All outputs are in left rectified
 coordinates, and left pixel ``x`` matches right pixel ``x - d``.
@@ -249,7 +252,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x544D4B10
+     - 0x544D4B11
      - Block identifier and version
    * - 0x004
      - ``CTRL``
@@ -409,6 +412,12 @@ Register map
      - RW
      - 0
      - ``[2:0]`` GAIN
+   * - 0x090
+     - ``SGM_CTRL``
+     - RW
+     - 0x00080200
+     - ``[0]`` MODE, 0 ASW, 1 SGM, ``[14:8]`` P1 and ``[22:16]`` P2, the
+       penalties of SGM mode
    * - 0x100 to 0x15C
      - ``CENSUS_POINT0`` to ``CENSUS_POINT23``
      - RW
@@ -446,7 +455,7 @@ Command and status bits
    * - ``ID``
      - 3:0
      - MINOR
-     - Minor version, 0 in this release
+     - Minor version, 1 in this release
    * - ``CTRL``
      - 0
      - START
@@ -619,7 +628,8 @@ The reset values form a legal configuration: 1280 by 800 at 128 levels, every
 base 0, the smallest legal strides, the default census pattern and weight table
 below, uniqueness ratio 16 and margin floor 0 (the margin test off), the
 left-right check on with threshold 1, the median and refinement on, confidence
-gain 0 and the invalid outside policy.
+gain 0, the invalid outside policy, and ASW mode with the SGM penalties
+P1 = 2 and P2 = 8.
 
 The default census pattern has six points:
 
@@ -741,6 +751,72 @@ centre column::
 Rows and columns outside the frame contribute nothing. ``V`` is at most
 24 x 64 x 31 = 47,616 (16 bits) and ``H`` at most 94,470,144 (27 bits).
 Nothing saturates.
+
+Semi-global mode
+----------------
+
+In SGM mode (``SGM_CTRL.MODE`` = 1) the aggregation above is replaced by path
+costs along four directions, and the sum ``S`` of the four takes the place of
+``H`` in every later section. The cost is the census cost ``C(x, y, d)`` of the
+pixel alone, as defined in `Census`_, including the cost ``N`` of a right
+column left of column 0. No weight enters it. ``P1`` and ``P2`` are
+``SGM_CTRL.P1`` and ``SGM_CTRL.P2``, each from 0 to 127, and any pair is
+legal, ``P1`` above ``P2`` included.
+
+The four paths are numbered by the neighbour ``q = p - r`` that they come
+from. For pixel ``p = (x, y)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Predecessor ``q``
+     - ``q`` lies outside the frame when
+   * - 0
+     - ``(x-1, y)``
+     - ``x = 0``
+   * - 1
+     - ``(x-1, y-1)``
+     - ``x = 0`` or ``y = 0``
+   * - 2
+     - ``(x, y-1)``
+     - ``y = 0``
+   * - 3
+     - ``(x+1, y-1)``
+     - ``x = W-1`` or ``y = 0``
+
+For ``d`` from 0 to ``D-1``, when ``q`` lies outside the frame::
+
+    L_r(p, d) = C(p, d)
+
+and otherwise::
+
+    A_r(p, d) = min(L_r(q, d), L_r(q, d-1) + P1, L_r(q, d+1) + P1)
+    M_r(q)    = min over e = 0..D-1 of L_r(q, e)
+    L_r(p, d) = C(p, d) + min(A_r(p, d) - M_r(q), P2)
+
+where the term ``L_r(q, d-1) + P1`` is left out at ``d = 0`` and the term
+``L_r(q, d+1) + P1`` at ``d = D-1``. Only disparities below ``D`` take part,
+whatever ``x`` is. A path therefore starts afresh with ``L_r = C`` at column 0
+(paths 0 and 1), at column ``W-1`` (path 3) and in row 0 (paths 1 to 3), and
+nothing is carried from one frame to the next. The sum is::
+
+    S(x, y, d) = L_0 + L_1 + L_2 + L_3
+
+Because ``A_r(p, d) >= M_r(q)``, every ``L_r`` lies in ``[0, N + P2]``, at most
+24 + 127 = 151 (8 bits), and ``S`` is at most 604 (10 bits), whatever ``P1``
+is. Nothing saturates.
+
+The winner, the second cost, the uniqueness test, refinement and confidence
+work on ``S`` as written for ``H``. The total weight of a pixel has no meaning
+without weights, so in SGM mode ``Wt(x, y)`` is 512 for every pixel. Then
+``e = 9`` and ``r = 512`` in `Right view`_, so ``Hn = S`` and the right view
+compares ``S`` itself, and the margin test fails when ``C2 - C1 < f``, a floor
+in units of ``S``. Invalid flags, the left-right check, the median and the
+output planes are the same in both modes.
+
+The mode, ``P1`` and ``P2`` are shadowed like every configuration register, so
+a frame runs in one mode from launch to end.
 
 Winner and second cost
 ----------------------
@@ -960,6 +1036,14 @@ Where requests meet
      - Accepted in any order and interleaving
    * - Two errors in one cycle
      - Both cause bits are set
+   * - ``SGM_CTRL`` written while a frame runs and a start is pending
+     - The running frame keeps its mode and penalties, and the pending frame
+       launches with the new ones
+   * - A path-memory read and a write of the same column in one cycle (SGM
+       mode, inside the block)
+     - Cannot happen. Each path memory has a read slot and a write slot in
+       alternate cycles, and a read of column ``x`` for row ``y`` always
+       returns the path vector that row ``y-1`` wrote there
 
 Throughput and latency
 ======================
@@ -983,7 +1067,7 @@ each READY with probability 25%.
    * - Sources moved up to 40 rows
      - 10
 
-The tests also report the whole-frame figure (launch to DONE divided by
+The limits are the same in SGM mode. The tests also report the whole-frame figure (launch to DONE divided by
 ``W H``) and the latency from the START write to the first W beat. These two
 have no limit.
 
@@ -1032,3 +1116,8 @@ taken of its output.
 
 The last limit keeps the quantized arithmetic from buying a low bad rate by
 invalidating more pixels than the unquantized one does.
+
+In SGM mode the same scene set is run with ``SGM_CTRL.MODE`` = 1 and every
+other register at its reset value, and the bad rate of the block must be at
+most 6%. The path costs are exact integers, so there is no double model of
+SGM mode and the two limits against it apply to ASW mode only.

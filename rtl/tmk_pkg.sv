@@ -83,6 +83,7 @@ package tmk_pkg;
   localparam int unsigned BeatWidth = 4;
   localparam int unsigned RegAddrWidth = TmkDefaultCfg.ApbAddrWidth;
   localparam int unsigned RegWidth = 32;
+  localparam int unsigned SgmPenaltyWidth = 7;
 
   // Pipeline stages of the vertical pass lanes, from a group issue to V
   localparam int unsigned VaggStages = 4;
@@ -225,6 +226,9 @@ package tmk_pkg;
     logic                                     median_enable;
     logic                                     refine_enable;
     logic [ConfGainWidth-1:0]                 conf_gain;
+    logic                                     sgm_enable;
+    logic [SgmPenaltyWidth-1:0]               sgm_p1;
+    logic [SgmPenaltyWidth-1:0]               sgm_p2;
   } tmk_frame_cfg_t;
 
   // Error events and per-frame counter increments, one-cycle pulses
@@ -553,5 +557,36 @@ package tmk_pkg;
     end
     return '0;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Semi-global mode (tmk_sgm and its path modules)
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SgmPaths = 4;
+  localparam int unsigned SgmPathBound = CensusPointCount + (2 ** SgmPenaltyWidth - 1);
+  localparam int unsigned SgmPathWidth = $clog2(SgmPathBound + 1);
+  localparam int unsigned SgmSumBound = SgmPaths * SgmPathBound;
+  localparam int unsigned SgmSumWidth = $clog2(SgmSumBound + 1);
+
+  // Total weight of every pixel in SGM mode, so that tmk_sel normalizes S to itself
+  localparam int unsigned SgmTotalWeight = 512;
+
+  // Cycles from a group taken by tmk_sgm to the path costs of every path at
+  // the sum, and from a group taken to L_0 of the left path (T)
+  localparam int unsigned SgmPathLatency = 8;
+  localparam int unsigned SgmLeftDelay = 6;
+
+  typedef logic [CostWidth-1:0] sgm_cost_t;
+  typedef logic [SgmPathWidth-1:0] sgm_path_t;
+  typedef logic [SgmSumWidth-1:0] sgm_sum_t;
+
+  // One disparity group of pixel costs C, from tmk_sgm to its path modules
+  typedef struct packed {
+    sgm_cost_t [LaneCount-1:0] cost;
+    logic [GroupWidth-1:0]     group;
+    logic                      group_last;
+    coord_t                    x;
+    coord_t                    y;
+  } tmk_sgm_group_t;
 
 endpackage
