@@ -101,14 +101,15 @@ Plan review
      - high
      - The right-census window is split by lane and both units are rows of
        lane slices, laid out slice by slice.
-     - Partly covered. ``make pnr`` routes ``tmk_vagg_lane``, the one module
+     - ``make pnr`` routes ``tmk_vagg_lane``, the one module
        of all sixteen vertical lanes (the lane index is an input), the
        column-cyclic ``tmk_hagg_lane`` and the total-weight lane of
        ``tmk_hagg`` clean with positive slack at both corners, and
        ``make synth`` maps the full design lane by lane and times it linked
-       (README, section "Results"). Outside their lanes only the output
-       FIFO of each unit is laid out, under a layout wrapper, and the rest of
-       their logic has no layout.
+       (README, section "Results"). The logic outside the lanes lies in
+       modules of its own (``tmk_vagg_issue``, ``tmk_vagg_out``,
+       ``tmk_hagg_slot`` and ``tmk_hagg_out``), and each of them passes
+       ``make pnr`` too.
    * - 10
      - ``tmk_sel`` at 8 groups: a pixel holds its cost buffer for about 21
        cycles, so two buffers give 10.5 cycles per pixel.

@@ -987,7 +987,7 @@ layout and other builds.
    * - ``tmk_regs``
      - 1afcc80
      - identical
-     - 228
+     - 91
    * - ``tmk_rd``
      - 1afcc80
      - identical
@@ -1005,13 +1005,13 @@ layout and other builds.
      - identical
      - 2,028
    * - ``tmk_tcache_data``
-     - 94281d2
-     - equivalent RTL, former wrapper
-     - 84
+     - be8f5de
+     - identical
+     - 24
    * - ``tmk_tcache_miss``
-     - 235050c
-     - equivalent RTL, former wrapper, ``cfg_i`` mapped
-     - 69
+     - be8f5de
+     - identical
+     - 24
    * - ``tmk_cwgt_census``
      - 591bf05
      - equivalent, ``cfg_i`` mapped
@@ -1069,7 +1069,7 @@ layout and other builds.
      - identical
      - 99
 
-Seventeen rows give identical netlists, so their layouts are layouts of this
+Eighteen rows give identical netlists, so their layouts are layouts of this
 tree's netlists. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
 out before the frame configuration gained FLOOR of ``UNIQUENESS``
 (``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits
@@ -1077,20 +1077,14 @@ and moves every field above it, so bit 13 of the older port is bit 21 of this
 tree's, and their netlists differ in those port bits only. The equivalence run
 finds the position of the field from the package, connects the older bits to
 the new port field by field and proves the netlists equivalent. The tile-cache
-parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were laid out under former
-layout wrappers, which held the part as ``u_data`` or ``u_miss`` with stage
-types that are now in ``tmk_pkg``. For these two the flow maps the same logic
-to other gates on this tree (12,629 cells then and 12,745 now for
-``tmk_tcache_data`` with its macros, 5,412 and 4,879 for ``tmk_tcache_miss``),
-and a proof on the gate netlists of ``tmk_tcache_miss`` was stopped after
-20 minutes on the outputs of its multiplier. The equivalence run of these two therefore compares the RTL
-that the flow elaborated in each run, the part inside the wrapper against the
-part on this tree, and proves them equivalent. Their layout figures belong to
-gates that compute the same but are not this tree's netlist, so cells, area
-and slack of these two rows would change somewhat in a new layout, so both
-were laid out again on be8f5de, whose RTL is this tree's, and the README
-gives those runs. The rows of ``tmk_tcache_fifo``, ``tmk_top_packet_skid`` and
-the other new modules ran on this tree's RTL and need no carry.
+parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid out under
+layout wrappers that are now gone, and the flow maps their logic to other gates
+on this tree, so both were laid out again on be8f5de, whose RTL is this
+tree's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and ``tmk_tcache_miss``
+come from runs on the tree of the release, after the register names of
+``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
+``tmk_top_packet_skid`` and the other new modules ran on this tree's RTL and
+need no carry.
 
 The runs cover synthesis and the SDC only. The layout settings of
 ``syn/pnr/config.mk`` are those of each row's own commit, and one of them has

@@ -233,7 +233,7 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 ## Known issues
 
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
-- Nineteen passing layout rows ran on an earlier tree. `make layout-carry` shows for each that the flow's synthesis on this tree's RTL of 6d48f11 gives the same netlist (16 rows) or one proved equivalent by Yosys (3 rows). `tmk_tcache_data` and `tmk_tcache_miss`, whose gates changed, were laid out again on this tree. The RTL of `tmk_regs` changed after its run only in names, proved by `make formal-refactor-tmk_regs`, and `make layout-carry-tmk_regs` was not rerun on it (integration guide, section "Layout runs").
+- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` shows for each that the flow's synthesis on this tree's RTL gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field) (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
