@@ -57,6 +57,13 @@ export DESIGN_NAME = tmk_hagg_lane
 export VERILOG_TOP_PARAMS = Groups 1
 endif
 
+# The three upper paths of tmk_sgm are one module with the path as its
+# parameter. Each goes by a name of its own, so that the runs stay apart.
+ifneq ($(filter $(UNIT),tmk_sgm_path1 tmk_sgm_path2 tmk_sgm_path3),)
+export DESIGN_NAME = tmk_sgm_path
+export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
+endif
+
 # Every unit, lane and part is an RTL module of the synthesis build. The parts
 # of tmk_tcache, tmk_tcache_fifo among them, default to the depths and stage
 # types of the left tile cache.
