@@ -225,6 +225,94 @@ void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparit
   }
 }
 
+// Semi-global path costs
+namespace {
+
+// L_r(p, .) from the cost vector of p and the path vector of its predecessor q
+void sgm_step(const uint8_t* cost, const uint16_t* previous, int levels, int p1, int p2, uint16_t* path) {
+  int lowest = previous[0];
+  for (int e = 1; e < levels; ++e) lowest = std::min<int>(lowest, previous[e]);
+  for (int d = 0; d < levels; ++d) {
+    int candidate = previous[d];
+    if (d > 0) candidate = std::min(candidate, previous[d - 1] + p1);
+    if (d < levels - 1) candidate = std::min(candidate, previous[d + 1] + p1);
+    check(candidate >= lowest, "path candidate below the predecessor minimum");
+    path[d] = static_cast<uint16_t>(cost[d] + std::min(candidate - lowest, p2));
+  }
+}
+
+}  // namespace
+
+void sgm_path_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2,
+                  std::vector<uint16_t>& sum) {
+  check(width >= 1 && height >= 1 && levels >= 1, "SGM frame size below 1");
+  check(p1 >= 0 && p1 <= kSgmPenaltyMax && p2 >= 0 && p2 <= kSgmPenaltyMax, "SGM penalty outside 0 to 127");
+  const size_t row_size = static_cast<size_t>(width) * levels;
+  check(cost.size() == row_size * height, "SGM cost size differs from the frame");
+  const int largest_cost = cost.empty() ? 0 : *std::max_element(cost.begin(), cost.end());
+  const int path_bound = largest_cost + p2;
+
+  // Paths 1 to 3 read the row above, path 0 the pixel to the left
+  std::vector<uint16_t> above[kSgmPaths];
+  std::vector<uint16_t> current[kSgmPaths];
+  for (int r = 1; r < kSgmPaths; ++r) {
+    above[r].assign(row_size, 0);
+    current[r].assign(row_size, 0);
+  }
+  current[0].assign(row_size, 0);
+  sum.assign(cost.size(), 0);
+
+  for (int y = 0; y < height; ++y) {
+    const uint8_t* row_cost = &cost[static_cast<size_t>(y) * row_size];
+    for (int x = 0; x < width; ++x) {
+      const size_t k = static_cast<size_t>(x) * levels;
+      const uint8_t* c = row_cost + k;
+      uint16_t* left = &current[0][k];
+      uint16_t* diagonal = &current[1][k];
+      uint16_t* vertical = &current[2][k];
+      uint16_t* anti_diagonal = &current[3][k];
+
+      // Path starts
+      auto start = [&](uint16_t* path) {
+        for (int d = 0; d < levels; ++d) path[d] = c[d];
+      };
+      if (x == 0) {
+        start(left);
+      } else {
+        sgm_step(c, &current[0][k - levels], levels, p1, p2, left);
+      }
+      if (x == 0 || y == 0) {
+        start(diagonal);
+      } else {
+        sgm_step(c, &above[1][k - levels], levels, p1, p2, diagonal);
+      }
+      if (y == 0) {
+        start(vertical);
+      } else {
+        sgm_step(c, &above[2][k], levels, p1, p2, vertical);
+      }
+      if (x == width - 1 || y == 0) {
+        start(anti_diagonal);
+      } else {
+        sgm_step(c, &above[3][k + levels], levels, p1, p2, anti_diagonal);
+      }
+
+      uint16_t* s = &sum[static_cast<size_t>(y) * row_size + k];
+      for (int d = 0; d < levels; ++d) {
+        int total = 0;
+        for (int r = 0; r < kSgmPaths; ++r) {
+          int path = current[r][k + d];
+          check(path >= c[d] && path <= c[d] + p2 && path <= path_bound, "path cost above its bound");
+          total += path;
+        }
+        check(total <= static_cast<int>(kSgmSumBound), "SGM sum above 604");
+        s[d] = static_cast<uint16_t>(total);
+      }
+    }
+    for (int r = 1; r < kSgmPaths; ++r) std::swap(above[r], current[r]);
+  }
+}
+
 // Configuration registers
 Config::Config() {
   for (int k = 0; k < 6; ++k) {

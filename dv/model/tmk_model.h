@@ -89,6 +89,9 @@ constexpr uint64_t kHorizontalBound = 94470144;
 constexpr uint32_t kColumnWeightBound = 1984;
 constexpr uint32_t kTotalWeightBound = 3936256;
 constexpr uint64_t kNormalizedBound = 12288;
+constexpr int kSgmPaths = 4;
+constexpr int kSgmPenaltyMax = 127;
+constexpr uint32_t kSgmSumBound = 604;
 
 // Field values of the working configuration registers. The constructor gives the
 // reset values. Fields hold exactly what the register fields can hold.
@@ -388,6 +391,11 @@ uint64_t normalize_cost(uint64_t horizontal, uint32_t total_weight);
 
 // Right disparities of one row from its normalized sums, costs[x * levels + d]
 void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities);
+
+// Sum S of the four SGM path costs of a frame. cost and sum are indexed
+// [(y * width + x) * levels + d]. Throws ModelError when a path cost exceeds the
+// largest cost plus P2 or S exceeds 604.
+void sgm_path_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2, std::vector<uint16_t>& sum);
 
 // Invalid-aware 3x3 median of a pre-median plane
 void median_filter(const std::vector<uint16_t>& input, int width, int height, std::vector<uint16_t>& output);
