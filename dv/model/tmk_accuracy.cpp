@@ -88,12 +88,15 @@ bool at_reset_settings(const Config& config) {
          config.uniqueness == reset.uniqueness && config.margin_floor == reset.margin_floor &&
          config.lr_enable == reset.lr_enable &&
          config.lr_threshold == reset.lr_threshold && config.median_enable == reset.median_enable &&
-         config.refine_enable == reset.refine_enable && config.conf_gain == reset.conf_gain;
+         config.refine_enable == reset.refine_enable && config.conf_gain == reset.conf_gain &&
+         config.sgm_p1 == reset.sgm_p1 && config.sgm_p2 == reset.sgm_p2;
 }
 
 AccuracyTable::AccuracyTable(std::vector<std::string> outputs) : outputs_(std::move(outputs)) {}
 
 void AccuracyTable::add(const SceneParams& scene, const Config& config, const std::vector<AccuracyCount>& counts) {
+  if (scenes_.empty()) sgm_ = config.sgm_enable;
+  mixed_modes_ = mixed_modes_ || config.sgm_enable != sgm_;
   scenes_.push_back(scene);
   at_reset_ = at_reset_ && at_reset_settings(config);
   counts_.push_back(counts);
@@ -135,9 +138,27 @@ std::vector<std::string> AccuracyTable::check(size_t tested) const {
   for (size_t s = 0; same_set && s < scenes_.size(); ++s) same_set = same_scene(scenes_[s], expected[s]);
   if (!same_set) failures.push_back("the frames are not the accuracy scene set");
   if (!at_reset_) failures.push_back("a frame ran with a register away from its reset value");
+  if (mixed_modes_) failures.push_back("the frames ran in different modes");
   for (const std::vector<AccuracyCount>& row : counts_) {
     if (row.size() != outputs_.size()) failures.push_back("a scene lacks the count of an output");
   }
+
+  // SGM mode has the bad-rate limit alone
+  if (sgm_) {
+    std::vector<AccuracyCount> total = pooled();
+    if (tested >= total.size() || total[tested].considered == 0) {
+      failures.push_back("no non-occluded pixel counted");
+      return failures;
+    }
+    const AccuracyCount& block = total[tested];
+    if (above_limit(block.bad, block.considered, kAccuracyBadLimit)) {
+      std::snprintf(text, sizeof text, "%s: %.2f%% bad pixels in SGM mode, limit %.0f%%", outputs_[tested].c_str(),
+                    block.bad_percent(), kAccuracyBadLimit);
+      failures.push_back(text);
+    }
+    return failures;
+  }
+
   if (tested + 1 >= outputs_.size()) {
     failures.push_back("no double-model output to compare with");
     return failures;

@@ -398,6 +398,11 @@ bool Config::write_register(uint32_t offset, uint32_t value) {
       refine_enable = (value >> 1) & 1;
       return true;
     case reg::kConfCtrl: conf_gain = value & 7; return true;
+    case reg::kSgmCtrl:
+      sgm_enable = value & 1;
+      sgm_p1 = (value >> 8) & 0x7F;
+      sgm_p2 = (value >> 16) & 0x7F;
+      return true;
     default: return false;
   }
 }
@@ -436,6 +441,7 @@ bool Config::read_register(uint32_t offset, uint32_t& value) const {
     case reg::kLrCtrl: value = (lr_enable ? 1u : 0u) | (lr_threshold << 8); return true;
     case reg::kPostCtrl: value = (median_enable ? 1u : 0u) | (refine_enable ? 2u : 0u); return true;
     case reg::kConfCtrl: value = conf_gain; return true;
+    case reg::kSgmCtrl: value = (sgm_enable ? 1u : 0u) | (sgm_p1 << 8) | (sgm_p2 << 16); return true;
     default: return false;
   }
 }
@@ -571,6 +577,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   r.width = width;
   r.height = height;
   r.ndisp = levels;
+  r.sgm = config.sgm_enable;
 
   // Rectification
   Rectified left = interpolate_mesh(source.left_mesh, width, height);
@@ -628,6 +635,17 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     r.probes.push_back(entry);
   }
 
+  auto fill_cost_row = [&](int row, uint8_t* slot) {
+    for (int x = 0; x < width; ++x) {
+      uint32_t code = r.left_code[static_cast<size_t>(row) * width + x];
+      for (int d = 0; d < levels; ++d) {
+        uint8_t cost = static_cast<uint8_t>(points);
+        if (x - d >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + x - d]));
+        slot[static_cast<size_t>(x) * levels + d] = cost;
+      }
+    }
+  };
+
   // Cost rows are kept in a ring of 31, computed once per row
   const int ring = 2 * kWindowRadius + 1;
   std::vector<uint8_t> cost_ring(static_cast<size_t>(ring) * width * levels);
@@ -635,23 +653,30 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   auto cost_row = [&](int row) -> const uint8_t* {
     uint8_t* slot = &cost_ring[static_cast<size_t>(row % ring) * width * levels];
     if (ring_row[row % ring] != row) {
-      for (int x = 0; x < width; ++x) {
-        uint32_t code = r.left_code[static_cast<size_t>(row) * width + x];
-        for (int d = 0; d < levels; ++d) {
-          uint8_t cost = static_cast<uint8_t>(points);
-          if (x - d >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + x - d]));
-          slot[static_cast<size_t>(x) * levels + d] = cost;
-        }
-      }
+      fill_cost_row(row, slot);
       ring_row[row % ring] = row;
     }
     return slot;
   };
 
+  // SGM mode takes the whole cost volume and its path sums before the rows
+  const bool sgm = config.sgm_enable;
+  const size_t row_size = static_cast<size_t>(width) * levels;
+  std::vector<uint8_t> sgm_cost;
+  std::vector<uint16_t> sgm_sum;
+  if (sgm) {
+    sgm_cost.resize(row_size * height);
+    for (int y = 0; y < height; ++y) fill_cost_row(y, &sgm_cost[static_cast<size_t>(y) * row_size]);
+    sgm_path_sum(sgm_cost, width, height, levels, static_cast<int>(config.sgm_p1), static_cast<int>(config.sgm_p2),
+                 sgm_sum);
+  }
+
   std::vector<uint32_t> vertical(static_cast<size_t>(width) * levels);
   std::vector<uint64_t> horizontal(static_cast<size_t>(width) * levels);
   std::vector<uint64_t> normalized(static_cast<size_t>(width) * levels);
-  for (int y = 0; y < height; ++y) {
+
+  // ASW mode aggregates one row at a time
+  auto aggregate_row = [&](int y) {
     // Vertical pass
     std::fill(vertical.begin(), vertical.end(), 0);
     for (int j = -kWindowRadius; j <= kWindowRadius; ++j) {
@@ -685,6 +710,16 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
         for (int d = 0; d < levels; ++d) sums[d] += weight * source_sums[d];
       }
     }
+  };
+
+  for (int y = 0; y < height; ++y) {
+    if (sgm) {
+      for (size_t k = 0; k < row_size; ++k) horizontal[k] = sgm_sum[static_cast<size_t>(y) * row_size + k];
+      for (int x = 0; x < width; ++x) r.total_weight[r.index(x, y)] = kSgmTotalWeight;
+    } else {
+      aggregate_row(y);
+    }
+
     // Right-view normalization
     for (int x = 0; x < width; ++x) {
       size_t i = r.index(x, y);
@@ -693,6 +728,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
         size_t k = static_cast<size_t>(x) * levels + d;
         normalized[k] = normalize_cost(horizontal[k], r.total_weight[i]);
         check(normalized[k] <= kNormalizedBound, "normalized cost above its bound");
+        check(!sgm || normalized[k] == horizontal[k], "normalized SGM sum differs from S");
       }
     }
 
@@ -704,7 +740,10 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
       if (probe.y != y) continue;
       const uint8_t* costs = cost_row(y);
       probe.cost.assign(costs + static_cast<size_t>(probe.x) * levels, costs + static_cast<size_t>(probe.x + 1) * levels);
-      probe.vertical.assign(&vertical[static_cast<size_t>(probe.x) * levels], &vertical[static_cast<size_t>(probe.x + 1) * levels]);
+      if (!sgm) {
+        probe.vertical.assign(&vertical[static_cast<size_t>(probe.x) * levels],
+                              &vertical[static_cast<size_t>(probe.x + 1) * levels]);
+      }
       probe.horizontal.assign(&horizontal[static_cast<size_t>(probe.x) * levels],
                               &horizontal[static_cast<size_t>(probe.x + 1) * levels]);
       probe.normalized.assign(&normalized[static_cast<size_t>(probe.x) * levels],

@@ -49,10 +49,15 @@ constexpr uint32_t kUniqueness = 0x080;
 constexpr uint32_t kLrCtrl = 0x084;
 constexpr uint32_t kPostCtrl = 0x088;
 constexpr uint32_t kConfCtrl = 0x08C;
+constexpr uint32_t kSgmCtrl = 0x090;
 constexpr uint32_t kCensusPoint0 = 0x100;
 constexpr uint32_t kRecord0 = 0x200;
 constexpr uint32_t kRecord1 = 0x240;
 }  // namespace reg
+
+// Values of the read-only ID and the reset value of SGM_CTRL
+constexpr uint32_t kIdValue = 0x544D4B11;
+constexpr uint32_t kSgmCtrlReset = 0x00080200;
 
 // Frame record cause bits
 namespace cause {
@@ -92,6 +97,8 @@ constexpr uint64_t kNormalizedBound = 12288;
 constexpr int kSgmPaths = 4;
 constexpr int kSgmPenaltyMax = 127;
 constexpr uint32_t kSgmSumBound = 604;
+// Total weight of every pixel in SGM mode, so that Hn = S
+constexpr uint32_t kSgmTotalWeight = 512;
 
 // Field values of the working configuration registers. The constructor gives the
 // reset values. Fields hold exactly what the register fields can hold.
@@ -132,6 +139,10 @@ struct Config {
   bool median_enable = true;
   bool refine_enable = true;
   uint32_t conf_gain = 0;
+  // SGM_CTRL MODE, P1 and P2
+  bool sgm_enable = false;
+  uint32_t sgm_p1 = 2;
+  uint32_t sgm_p2 = 8;
 
   Config();
 
@@ -208,6 +219,7 @@ struct FrameResult {
   int width = 0;
   int height = 0;
   int ndisp = 0;
+  bool sgm = false;
 
   // Rectification, source positions in 1/64 pixel
   std::vector<int64_t> left_px;
@@ -278,7 +290,8 @@ void finish_frame(const Config& config, FrameResult& result);
 void store_outputs(const Config& config, const FrameResult& result, Memory& memory);
 
 // Unquantized weights 64 exp(-dist ln2 / 5) on a real distance, same pipeline otherwise.
-// It reuses the rectified planes and census codes of a fixed-point run.
+// It reuses the rectified planes and census codes of a fixed-point run. There is
+// no double model of SGM mode, and it throws ModelError when asked for one.
 struct DoubleResult {
   int width = 0;
   int height = 0;
@@ -328,11 +341,13 @@ AccuracyCount count_accuracy(const StereoFrame& scene, const std::vector<double>
 constexpr double kAccuracyBadLimit = 6.0;
 constexpr double kAccuracyMarginPoints = 1.0;
 
-// True when every field that the accuracy target fixes holds its reset value
+// True when every field that the accuracy target fixes holds its reset value.
+// SGM_CTRL.MODE is left out, because the target runs in both modes.
 bool at_reset_settings(const Config& config);
 
 // Per-scene counts of several outputs of the accuracy scene set, printed as one
-// table. The last output is the double model, which the checks compare against.
+// table. In ASW mode the last output is the double model, which the checks
+// compare against. In SGM mode only the bad-rate limit applies.
 class AccuracyTable {
  public:
   explicit AccuracyTable(std::vector<std::string> outputs);
@@ -346,6 +361,8 @@ class AccuracyTable {
   std::vector<std::string> outputs_;
   std::vector<SceneParams> scenes_;
   bool at_reset_ = true;
+  bool sgm_ = false;
+  bool mixed_modes_ = false;
   std::vector<std::vector<AccuracyCount>> counts_;
 };
 

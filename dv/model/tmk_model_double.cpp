@@ -16,6 +16,7 @@ double exponential_weight(const Config& config, int yuv_distance) {
 
 DoubleResult run_double(const Config& config, const FrameResult& fixed) {
   DoubleResult out;
+  if (config.sgm_enable || fixed.sgm) throw ModelError("the double model has no SGM mode");
   if (!fixed.ran) return out;
   const int width = fixed.width;
   const int height = fixed.height;

@@ -89,6 +89,7 @@ void test_config_reset() {
       {tmk::reg::kMeshRStride, 704}, {tmk::reg::kOutDispStride, 2560}, {tmk::reg::kOutConfStride, 1280},
       {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 0x10},
       {tmk::reg::kLrCtrl, 0x101},    {tmk::reg::kPostCtrl, 0x3},     {tmk::reg::kConfCtrl, 0},
+      {tmk::reg::kSgmCtrl, tmk::kSgmCtrlReset},
       {tmk::reg::kCensusPoint0, 0xD0E}, {tmk::reg::kCensusPoint0 + 12, 0x003},
       {tmk::reg::kCensusPoint0 + 20, 0x302}, {tmk::reg::kCensusPoint0 + 24, 0},
   };
@@ -112,7 +113,22 @@ void test_config_reset() {
   CHECK(config.write_register(tmk::reg::kWeightTable0 + 12, 0xFFFFFFFF));
   CHECK(config.read_register(tmk::reg::kWeightTable0 + 12, value));
   CHECK_EQ(value, 0x00777777);
-  CHECK(!config.write_register(0x090, 1));
+  CHECK_EQ(tmk::kSgmCtrlReset, 0x00080200);
+  CHECK_EQ(tmk::kIdValue, 0x544D4B11);
+  CHECK(!config.sgm_enable);
+  CHECK_EQ(config.sgm_p1, 2);
+  CHECK_EQ(config.sgm_p2, 8);
+  CHECK(config.write_register(tmk::reg::kSgmCtrl, 0xFFFFFFFF));
+  CHECK(config.sgm_enable);
+  CHECK_EQ(config.sgm_p1, 127);
+  CHECK_EQ(config.sgm_p2, 127);
+  CHECK(config.read_register(tmk::reg::kSgmCtrl, value));
+  CHECK_EQ(value, 0x007F7F01);
+  CHECK(config.write_register(tmk::reg::kSgmCtrl, 0x00030400));
+  CHECK(!config.sgm_enable);
+  CHECK_EQ(config.sgm_p1, 4);
+  CHECK_EQ(config.sgm_p2, 3);
+  CHECK(!config.write_register(0x094, 1));
   CHECK(!config.write_register(0x160, 1));
   CHECK(!config.read_register(0x0FC, value));
 }
