@@ -852,6 +852,388 @@ void test_margin_frame() {
   CHECK(margin_failures > 0 && margin_failures < swept.margin_fail.size());
 }
 
+// SGM path costs
+std::vector<uint8_t> flat_costs(int width, int height, int levels, uint8_t value) {
+  return std::vector<uint8_t>(static_cast<size_t>(width) * height * levels, value);
+}
+
+uint8_t& cost_at(std::vector<uint8_t>& cost, int width, int levels, int x, int y, int d) {
+  return cost[(static_cast<size_t>(y) * width + x) * levels + d];
+}
+
+// A direct reading of the recurrence, one path at a time over the whole frame
+std::vector<int> naive_path(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2,
+                            int path) {
+  const int step_x[4] = {1, 1, 0, -1};
+  const int step_y[4] = {0, 1, 1, 1};
+  std::vector<int> l(cost.size());
+  auto at = [&](int x, int y, int d) { return (static_cast<size_t>(y) * width + x) * levels + d; };
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      int qx = x - step_x[path];
+      int qy = y - step_y[path];
+      bool start = qx < 0 || qx >= width || qy < 0;
+      int lowest = 0;
+      if (!start) {
+        lowest = l[at(qx, qy, 0)];
+        for (int e = 1; e < levels; ++e) lowest = std::min(lowest, l[at(qx, qy, e)]);
+      }
+      for (int d = 0; d < levels; ++d) {
+        int c = cost[at(x, y, d)];
+        if (start) {
+          l[at(x, y, d)] = c;
+          continue;
+        }
+        int a = l[at(qx, qy, d)];
+        if (d > 0) a = std::min(a, l[at(qx, qy, d - 1)] + p1);
+        if (d + 1 < levels) a = std::min(a, l[at(qx, qy, d + 1)] + p1);
+        l[at(x, y, d)] = c + std::min(a - lowest, p2);
+      }
+    }
+  }
+  return l;
+}
+
+std::vector<int> naive_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2) {
+  std::vector<int> sum(cost.size(), 0);
+  for (int path = 0; path < 4; ++path) {
+    std::vector<int> l = naive_path(cost, width, height, levels, p1, p2, path);
+    for (size_t k = 0; k < sum.size(); ++k) sum[k] += l[k];
+  }
+  return sum;
+}
+
+// A 3x2 frame at 16 levels, P1 = 2 and P2 = 8, worked by hand. Every cost is 10
+// except C(0,0,3) = 0, C(1,0,4) = 2, C(2,0,15) = 1, C(0,1,0) = 4 and
+// C(1,1,5) = 0. "pen" is min(A - M, P2), so L = C + pen.
+//
+// Row 0. Paths 1 to 3 start everywhere, so S = 3C + L0.
+//   (0,0): L0 starts too, S = 4C: 0 at d3, 40 elsewhere.
+//   (1,0): q = (0,0) has M = 0 at d3, pen 0 at d3, 2 at d2 and d4, 8 elsewhere.
+//          L0 = 10 at d3, 12 at d2, 4 at d4, 18 elsewhere.
+//          S = 40 at d3, 42 at d2, 10 at d4, 48 elsewhere.
+//   (2,0): q = (1,0) has M = 4 at d4. A = 4 at d4, 6 at d3 (10 vs 4+2) and d5
+//          (18 vs 4+2), 12 at d2, 14 at d1 and 18 elsewhere, so pen = 0 at d4,
+//          2 at d3 and d5, 8 elsewhere. L0 = 10 at d4, 12 at d3 and d5, 9 at
+//          d15, 18 elsewhere. S = 40 at d4, 42 at d3 and d5, 12 at d15, 48 elsewhere.
+// Row 1.
+//   (0,1): L0 = L1 = C. L2 from (0,0) (M = 0 at d3): 12 at d0, 12 at d2, 10 at
+//          d3, 12 at d4, 18 elsewhere. L3 from (1,0) (M = 2 at d4): pen 0 at d4,
+//          2 at d3 and d5, 8 elsewhere, so 12 at d0, 12 at d3, 10 at d4, 12 at
+//          d5, 18 elsewhere. S = 32 at d0, 50 at d2, 42 at d3 and d4, 50 at d5,
+//          56 elsewhere.
+//   (1,1): L0 from (0,1) (M = 4 at d0): pen 0 at d0, 2 at d1, 6 elsewhere, so
+//          10, 12, then 16 except 6 at d5. L1 from (0,0): 12 at d2, 10 at d3, 12
+//          at d4, 8 at d5, 18 elsewhere. L2 from (1,0): 12 at d3, 10 at d4, 2 at
+//          d5, 18 elsewhere. L3 from (2,0) (M = 1 at d15): pen 0 at d15, 2 at
+//          d14, 8 elsewhere, so 8 at d5, 12 at d14, 10 at d15, 18 elsewhere.
+//          S = 64 66 64 56 56 24, then 70 up to d13, 64 at d14, 62 at d15.
+//   (2,1): C is flat 10 and L3 starts (x = W-1), L3 = 10. L0 from (1,1)
+//          (M = 6 at d5): A = 10 12 14 16 8 6 8 16..., pen = 4 6 8 8 2 0 2 8...,
+//          L0 = 14 16 18 18 12 10 12 18... L1 from (1,0): 12 at d3, 10 at d4,
+//          12 at d5, 18 elsewhere. L2 from (2,0): 12 at d14, 10 at d15, 18
+//          elsewhere. S = 60 62 64 58 50 50 58, 64 up to d13, 58 at d14, 56 at d15.
+void test_sgm_hand_frame() {
+  const int width = 3, height = 2, levels = 16;
+  std::vector<uint8_t> cost = flat_costs(width, height, levels, 10);
+  cost_at(cost, width, levels, 0, 0, 3) = 0;
+  cost_at(cost, width, levels, 1, 0, 4) = 2;
+  cost_at(cost, width, levels, 2, 0, 15) = 1;
+  cost_at(cost, width, levels, 0, 1, 0) = 4;
+  cost_at(cost, width, levels, 1, 1, 5) = 0;
+
+  auto vector_of = [](int rest, std::vector<std::pair<int, int>> values) {
+    std::vector<int> out(16, rest);
+    for (const auto& entry : values) out[entry.first] = entry.second;
+    return out;
+  };
+  const std::vector<int> wanted[6] = {
+      vector_of(40, {{3, 0}}),
+      vector_of(48, {{2, 42}, {3, 40}, {4, 10}}),
+      vector_of(48, {{3, 42}, {4, 40}, {5, 42}, {15, 12}}),
+      vector_of(56, {{0, 32}, {2, 50}, {3, 42}, {4, 42}, {5, 50}}),
+      vector_of(70, {{0, 64}, {1, 66}, {2, 64}, {3, 56}, {4, 56}, {5, 24}, {14, 64}, {15, 62}}),
+      vector_of(64, {{0, 60}, {1, 62}, {2, 64}, {3, 58}, {4, 50}, {5, 50}, {6, 58}, {14, 58}, {15, 56}}),
+  };
+  std::vector<uint16_t> sum;
+  tmk::sgm_path_sum(cost, width, height, levels, 2, 8, sum);
+  CHECK_EQ(sum.size(), cost.size());
+  for (int pixel = 0; pixel < width * height; ++pixel) {
+    for (int d = 0; d < levels; ++d) {
+      if (sum[static_cast<size_t>(pixel) * levels + d] != wanted[pixel][d]) {
+        std::printf("  pixel (%d, %d) d %d\n", pixel % width, pixel / width, d);
+      }
+      CHECK_EQ(sum[static_cast<size_t>(pixel) * levels + d], wanted[pixel][d]);
+    }
+  }
+}
+
+// Every cost is 24 except 0 at d = 0. A path that does not start at p then adds
+// 0 at d = 0, P1 = 2 at d = 1 and P2 = 8 from d = 2 up, because its predecessor
+// has M at d = 0 and at least 24 elsewhere. With n paths that do not start,
+// S = 0, 96 + 2n and 96 + 8n.
+void test_sgm_path_starts() {
+  const int width = 5, height = 4, levels = 16;
+  std::vector<uint8_t> cost = flat_costs(width, height, levels, 24);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) cost_at(cost, width, levels, x, y, 0) = 0;
+  }
+  std::vector<uint16_t> sum;
+  tmk::sgm_path_sum(cost, width, height, levels, 2, 8, sum);
+  int mismatches = 0;
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      int carried = (x > 0) + (x > 0 && y > 0) + (y > 0) + (x < width - 1 && y > 0);
+      const uint16_t* s = &sum[(static_cast<size_t>(y) * width + x) * levels];
+      mismatches += s[0] != 0;
+      mismatches += s[1] != 96 + 2 * carried;
+      for (int d = 2; d < levels; ++d) mismatches += s[d] != 96 + 8 * carried;
+    }
+  }
+  CHECK_EQ(mismatches, 0);
+  // (4,0) carries one path, (0,3) two, (4,3) three and (2,3) four
+  CHECK_EQ(sum[15 * levels + 5], 96 + 8 * 2);
+  CHECK_EQ(sum[19 * levels + 5], 96 + 8 * 3);
+  CHECK_EQ(sum[17 * levels + 5], 96 + 8 * 4);
+  CHECK_EQ(sum[4 * levels + 5], 96 + 8 * 1);
+
+  // A single column carries path 2 alone, a single row path 0 alone
+  std::vector<uint8_t> column = flat_costs(1, 3, levels, 24);
+  std::vector<uint8_t> row = flat_costs(3, 1, levels, 24);
+  for (int k = 0; k < 3; ++k) {
+    column[static_cast<size_t>(k) * levels] = 0;
+    row[static_cast<size_t>(k) * levels] = 0;
+  }
+  std::vector<uint16_t> column_sum;
+  std::vector<uint16_t> row_sum;
+  tmk::sgm_path_sum(column, 1, 3, levels, 2, 8, column_sum);
+  tmk::sgm_path_sum(row, 3, 1, levels, 2, 8, row_sum);
+  CHECK_EQ(column_sum[0 * levels + 9], 96);
+  CHECK_EQ(column_sum[2 * levels + 9], 104);
+  CHECK_EQ(row_sum[0 * levels + 9], 96);
+  CHECK_EQ(row_sum[2 * levels + 9], 104);
+  CHECK_EQ(row_sum[2 * levels + 1], 98);
+}
+
+// A 2x1 frame whose left pixel dips to 0 at one end of the range and whose right
+// pixel is flat at 24. Only L0 of the right pixel is carried, so S = 72 + L0.
+// The neighbours of d = 0 and d = D-1 do not wrap: the far end gets P2.
+void test_sgm_disparity_ends() {
+  for (int levels : {16, 48}) {
+    for (bool top : {false, true}) {
+      std::vector<uint8_t> cost = flat_costs(2, 1, levels, 24);
+      int dip = top ? levels - 1 : 0;
+      int near = top ? levels - 2 : 1;
+      int far = top ? 0 : levels - 1;
+      cost[static_cast<size_t>(dip)] = 0;
+      std::vector<uint16_t> sum;
+      tmk::sgm_path_sum(cost, 2, 1, levels, 2, 8, sum);
+      const uint16_t* s = &sum[static_cast<size_t>(levels)];
+      CHECK_EQ(s[dip], 96);
+      CHECK_EQ(s[near], 98);
+      CHECK_EQ(s[far], 104);
+      CHECK_EQ(sum[static_cast<size_t>(dip)], 0);
+    }
+  }
+
+  // A predecessor high at both ends: each end takes its one inner neighbour
+  const int levels = 16;
+  std::vector<uint8_t> cost = flat_costs(2, 1, levels, 0);
+  cost[levels - 1] = 24;
+  cost[0] = 24;
+  std::vector<uint16_t> sum;
+  tmk::sgm_path_sum(cost, 2, 1, levels, 3, 127, sum);
+  // A at d = 0 is min(24, 0 + 3) = 3 and likewise at d = 15, M = 0
+  CHECK_EQ(sum[levels + 0], 3);
+  CHECK_EQ(sum[levels + 15], 3);
+  CHECK_EQ(sum[levels + 7], 0);
+}
+
+void test_sgm_penalties() {
+  // P1 above P2: every carried term is capped at P2 = 5, the neighbours included.
+  // Left pixel 24 but 0 at d3, right pixel flat 24: S = 72 + 24 + min(A, 5).
+  {
+    const int levels = 16;
+    std::vector<uint8_t> cost = flat_costs(2, 1, levels, 24);
+    cost[3] = 0;
+    std::vector<uint16_t> sum;
+    tmk::sgm_path_sum(cost, 2, 1, levels, 20, 5, sum);
+    CHECK_EQ(sum[levels + 3], 96);
+    CHECK_EQ(sum[levels + 2], 101);
+    CHECK_EQ(sum[levels + 4], 101);
+    CHECK_EQ(sum[levels + 12], 101);
+    tmk::sgm_path_sum(cost, 2, 1, levels, 2, 5, sum);
+    CHECK_EQ(sum[levels + 2], 98);
+  }
+
+  // P1 = P2 = 0: every path cost is C, so S = 4C
+  {
+    tmk::Random random(91);
+    const int width = 7, height = 5, levels = 32;
+    std::vector<uint8_t> cost(static_cast<size_t>(width) * height * levels);
+    for (uint8_t& c : cost) c = static_cast<uint8_t>(random.range(0, 24));
+    std::vector<uint16_t> sum;
+    tmk::sgm_path_sum(cost, width, height, levels, 0, 0, sum);
+    size_t differ = 0;
+    for (size_t k = 0; k < cost.size(); ++k) differ += sum[k] != 4 * cost[k];
+    CHECK_EQ(differ, 0);
+  }
+
+  // P1 = P2 = 127 reaches both bounds. With cost 0 at d0 and 24 elsewhere, a
+  // carried L far from d0 is 24 + min(L(q) - 0, 127), so it grows by 24 a step to
+  // 151 after six steps. Pixel (7,7) of a 16x8 frame has seven steps on all
+  // four paths, so S = 4 x 151 = 604 from d = 2 up.
+  {
+    const int width = 16, height = 8, levels = 16;
+    std::vector<uint8_t> cost = flat_costs(width, height, levels, 24);
+    for (int k = 0; k < width * height; ++k) cost[static_cast<size_t>(k) * levels] = 0;
+    std::vector<uint16_t> sum;
+    tmk::sgm_path_sum(cost, width, height, levels, 127, 127, sum);
+    const uint16_t* s = &sum[(7 * width + 7) * static_cast<size_t>(levels)];
+    CHECK_EQ(s[0], 0);
+    CHECK_EQ(s[1], 4 * (24 + 127));
+    CHECK_EQ(s[2], tmk::kSgmSumBound);
+    CHECK_EQ(s[15], tmk::kSgmSumBound);
+    CHECK_EQ(*std::max_element(sum.begin(), sum.end()), 604);
+    // Along row 0 only L0 is carried: 24, 48, ..., 144, then 151
+    CHECK_EQ(sum[1 * levels + 5], 72 + 48);
+    CHECK_EQ(sum[5 * levels + 5], 72 + 144);
+    CHECK_EQ(sum[6 * levels + 5], 72 + 151);
+  }
+
+  // Violations throw: a sum above 604 and a penalty above 127
+  {
+    std::vector<uint16_t> sum;
+    std::vector<uint8_t> high = flat_costs(2, 2, 16, 200);
+    bool thrown = false;
+    try {
+      tmk::sgm_path_sum(high, 2, 2, 16, 2, 8, sum);
+    } catch (const tmk::ModelError&) {
+      thrown = true;
+    }
+    CHECK(thrown);
+    std::vector<uint8_t> legal = flat_costs(2, 2, 16, 3);
+    thrown = false;
+    try {
+      tmk::sgm_path_sum(legal, 2, 2, 16, 128, 8, sum);
+    } catch (const tmk::ModelError&) {
+      thrown = true;
+    }
+    CHECK(thrown);
+  }
+}
+
+// The left-path loop as the block breaks it: M_0(p) = min(X - M_0(p-1), Y + P2)
+// with X = min over d of (C + A_0) and Y = min over d of C. Each row is run with
+// the minimum from that identity feeding L_0, and every minimum is compared with
+// the direct minimum of the L_0 vector. The cost of a right column left of
+// column 0 is N = 24 here. The row's L_0 is also compared with S - 3C of the
+// model on a one-row frame, where the other three paths start at every pixel.
+void test_sgm_left_decomposition() {
+  tmk::Random random(4242);
+  for (int levels : {16, 48, 128}) {
+    size_t pixels = 0, identity_misses = 0, model_misses = 0;
+    for (int round = 0; round < 40; ++round) {
+      const int width = static_cast<int>(random.range(2, 200));
+      int p1 = static_cast<int>(random.range(0, 127));
+      int p2 = static_cast<int>(random.range(0, 127));
+      if (round % 8 == 0) p1 = p2 = 127;
+      if (round % 8 == 1) p1 = p2 = 0;
+      if (round % 8 == 2 && p1 < p2) std::swap(p1, p2);
+      int spread = static_cast<int>(random.range(0, 3));
+      std::vector<uint8_t> cost(static_cast<size_t>(width) * levels);
+      for (int x = 0; x < width; ++x) {
+        int centre = static_cast<int>(random.range(0, levels - 1));
+        for (int d = 0; d < levels; ++d) {
+          int value = static_cast<int>(random.range(0, 24));
+          // Costs shaped like census costs near a match, and N past column 0
+          if (spread == 1) value = std::min(24, std::abs(d - centre) * 3 + static_cast<int>(random.range(0, 2)));
+          if (spread == 2) value = static_cast<int>(random.range(10, 14));
+          if (x - d < 0) value = 24;
+          cost[static_cast<size_t>(x) * levels + d] = static_cast<uint8_t>(value);
+        }
+      }
+
+      std::vector<int> previous(levels), current(levels);
+      std::vector<int> direct_row(cost.size());
+      int loop_minimum = 0;
+      for (int x = 0; x < width; ++x) {
+        const uint8_t* c = &cost[static_cast<size_t>(x) * levels];
+        int x_term = std::numeric_limits<int>::max();
+        int y_term = std::numeric_limits<int>::max();
+        for (int d = 0; d < levels; ++d) {
+          y_term = std::min<int>(y_term, c[d]);
+          if (x == 0) {
+            current[d] = c[d];
+            continue;
+          }
+          int a = previous[d];
+          if (d > 0) a = std::min(a, previous[d - 1] + p1);
+          if (d + 1 < levels) a = std::min(a, previous[d + 1] + p1);
+          x_term = std::min(x_term, c[d] + a);
+          current[d] = c[d] + std::min(a - loop_minimum, p2);
+        }
+        int next_minimum = x == 0 ? y_term : std::min(x_term - loop_minimum, y_term + p2);
+        int direct = *std::min_element(current.begin(), current.end());
+        ++pixels;
+        identity_misses += next_minimum != direct;
+        loop_minimum = next_minimum;
+        std::copy(current.begin(), current.end(), direct_row.begin() + static_cast<long>(x) * levels);
+        std::swap(previous, current);
+      }
+
+      std::vector<uint16_t> sum;
+      tmk::sgm_path_sum(cost, width, 1, levels, p1, p2, sum);
+      for (size_t k = 0; k < cost.size(); ++k) model_misses += sum[k] != direct_row[k] + 3 * cost[k];
+    }
+    if (identity_misses + model_misses) {
+      std::printf("  %d levels: %zu of %zu minima differ, %zu sums differ\n", levels, identity_misses, pixels,
+                  model_misses);
+    }
+    CHECK_EQ(identity_misses, 0);
+    CHECK_EQ(model_misses, 0);
+    CHECK(pixels > 1000);
+  }
+}
+
+// Random frames against the direct reading, with the bounds of every path
+void test_sgm_random_bounds() {
+  tmk::Random random(777);
+  size_t checked = 0, differ = 0, out_of_bounds = 0;
+  int largest = 0;
+  for (int round = 0; round < 60; ++round) {
+    const int width = static_cast<int>(random.range(1, 24));
+    const int height = static_cast<int>(random.range(1, 12));
+    const int levels = 16 * static_cast<int>(random.range(1, 8));
+    int p1 = static_cast<int>(random.range(0, 127));
+    int p2 = static_cast<int>(random.range(0, 127));
+    if (round % 5 == 0) p2 = 127;
+    int top = round % 3 == 0 ? 24 : static_cast<int>(random.range(1, 24));
+    std::vector<uint8_t> cost(static_cast<size_t>(width) * height * levels);
+    for (uint8_t& c : cost) c = static_cast<uint8_t>(random.range(0, top));
+    std::vector<uint16_t> sum;
+    tmk::sgm_path_sum(cost, width, height, levels, p1, p2, sum);
+    int largest_cost = *std::max_element(cost.begin(), cost.end());
+    std::vector<int> paths[4];
+    for (int path = 0; path < 4; ++path) paths[path] = naive_path(cost, width, height, levels, p1, p2, path);
+    for (size_t k = 0; k < cost.size(); ++k) {
+      int total = 0;
+      for (int path = 0; path < 4; ++path) {
+        out_of_bounds += paths[path][k] < cost[k] || paths[path][k] > largest_cost + p2;
+        total += paths[path][k];
+      }
+      differ += sum[k] != total;
+      out_of_bounds += sum[k] > 604;
+      largest = std::max<int>(largest, sum[k]);
+      ++checked;
+    }
+  }
+  std::printf("  %zu sums, largest %d\n", checked, largest);
+  CHECK_EQ(differ, 0);
+  CHECK_EQ(out_of_bounds, 0);
+  CHECK(largest > 400);
+}
+
 // A direct per-pixel reading of the algorithm on random small frames, checked
 // against the row-streaming model
 struct NaiveFrame {
@@ -911,7 +1293,18 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
     return sum;
   };
   std::vector<uint64_t> h(static_cast<size_t>(width) * height * levels);
-  for (int y = 0; y < height; ++y) {
+  if (config.sgm_enable) {
+    std::vector<uint8_t> pixel_cost(h.size());
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        for (int d = 0; d < levels; ++d) pixel_cost[idx(x, y) * levels + d] = static_cast<uint8_t>(cost(x, y, d));
+      }
+    }
+    std::vector<int> sum = naive_sum(pixel_cost, width, height, levels, static_cast<int>(config.sgm_p1),
+                                     static_cast<int>(config.sgm_p2));
+    std::copy(sum.begin(), sum.end(), h.begin());
+  }
+  for (int y = 0; y < height && !config.sgm_enable; ++y) {
     for (int x = 0; x < width; ++x) {
       for (int d = 0; d < levels; ++d) {
         uint64_t sum = 0;
@@ -931,6 +1324,7 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
     return sum;
   };
   auto total_weight = [&](int x, int y) {
+    if (config.sgm_enable) return uint64_t{512};
     uint64_t total = 0;
     for (int i = -15; i <= 15; ++i) {
       if (x + i >= 0 && x + i < width) total += weight(idx(x, y), idx(x + i, y)) * column_weight(x + i, y);
@@ -1039,6 +1433,118 @@ void test_naive_random() {
     }
     CHECK_EQ(winners + costs + rights + outputs, 0);
   }
+}
+
+// SGM frames against the direct reading: winners, costs, the right view on S and
+// the outputs. The frames are narrow, so x < D holds at many pixels and their
+// right columns left of column 0 cost N.
+void test_sgm_frame() {
+  tmk::Random random(3031);
+  size_t compared = 0;
+  for (int round = 0; round < 10; ++round) {
+    const int width = 16 * static_cast<int>(random.range(1, 3));
+    const int height = 16 * static_cast<int>(random.range(1, 2));
+    tmk::Config config = tmk::Config::for_frame(width, height, 16 * static_cast<uint32_t>(random.range(1, 4)));
+    config.sgm_enable = true;
+    config.sgm_p1 = static_cast<uint32_t>(random.range(0, 127));
+    config.sgm_p2 = static_cast<uint32_t>(random.range(0, 127));
+    if (round < 3) {
+      config.sgm_p1 = 2;
+      config.sgm_p2 = 8;
+    }
+    config.census_count = static_cast<uint32_t>(random.range(1, 24));
+    for (int k = 0; k < 24; ++k) {
+      config.census_dx[k] = static_cast<int>(random.range(-3, 3));
+      config.census_dy[k] = static_cast<int>(random.range(-3, 3));
+    }
+    config.uniqueness = static_cast<uint32_t>(random.range(0, 40));
+    config.margin_floor = random.range(0, 1) ? static_cast<uint32_t>(random.range(0, 40)) : 0;
+    config.lr_threshold = static_cast<uint32_t>(random.range(0, 2));
+    config.outside_policy = static_cast<uint32_t>(random.range(0, 1));
+
+    tmk::SceneParams params;
+    params.width = width;
+    params.height = height;
+    params.levels = static_cast<int>(config.ndisp);
+    params.kind = static_cast<tmk::SceneKind>(random.range(0, 5));
+    params.left_mesh = static_cast<tmk::MeshKind>(random.range(0, 2));
+    params.right_mesh = static_cast<tmk::MeshKind>(random.range(0, 2));
+    params.seed = random.next();
+    params.supersample = 1;
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    std::vector<std::pair<int, int>> probes = {{0, 0}, {width - 1, height - 1}, {5, height / 2}};
+    tmk::FrameResult model = tmk::run_source(config, tmk::source_from_scene(scene), probes);
+    NaiveFrame naive = naive_frame(config, model);
+
+    CHECK(model.sgm);
+    size_t winners = 0, costs = 0, rights = 0, outputs = 0, weights = 0;
+    for (size_t i = 0; i < naive.winner.size(); ++i) {
+      winners += model.winner[i] != naive.winner[i];
+      costs += model.best_cost[i] != naive.best[i];
+      rights += model.right_disparity[i] != naive.right[i];
+      outputs += model.pre_median[i] != naive.pre_median[i];
+      weights += model.total_weight[i] != 512;
+      ++compared;
+    }
+    if (winners + costs + rights + outputs + weights) {
+      std::printf("  round %d %dx%d at %d, P1 %u P2 %u: %zu winners, %zu costs, %zu right, %zu outputs, %zu weights "
+                  "differ\n",
+                  round, width, height, params.levels, config.sgm_p1, config.sgm_p2, winners, costs, rights, outputs,
+                  weights);
+    }
+    CHECK_EQ(winners + costs + rights + outputs + weights, 0);
+
+    // Probes hold C and S, and Hn = S
+    for (const tmk::Probe& probe : model.probes) {
+      CHECK(probe.vertical.empty());
+      CHECK(probe.normalized == probe.horizontal);
+      CHECK_EQ(probe.cost.back(), probe.x < params.levels - 1 ? config.census_count : probe.cost.back());
+      CHECK(*std::max_element(probe.horizontal.begin(), probe.horizontal.end()) <= tmk::kSgmSumBound);
+    }
+    CHECK(model.largest_horizontal <= tmk::kSgmSumBound);
+    CHECK_EQ(model.largest_vertical, 0);
+  }
+  CHECK(compared > 5000);
+
+  // The double model has no SGM mode
+  tmk::Config config = tmk::Config::for_frame(32, 16, 16);
+  config.sgm_enable = true;
+  tmk::FrameResult model = tmk::run_source(config, grey_source(32, 16, 128));
+  bool refused = false;
+  try {
+    tmk::run_double(config, model);
+  } catch (const tmk::ModelError&) {
+    refused = true;
+  }
+  CHECK(refused);
+  refused = false;
+  config.sgm_enable = false;
+  try {
+    tmk::run_double(config, model);
+  } catch (const tmk::ModelError&) {
+    refused = true;
+  }
+  CHECK(refused);
+}
+
+// The margin floor is in units of S, and the mode is read at run time only
+void test_sgm_selection() {
+  tmk::Config config = tmk::Config::for_frame(32, 16, 16);
+  config.sgm_enable = true;
+  config.margin_floor = 5;
+  // 512 (C2 - C1) < 5 x 512 exactly when the gap is below 5
+  CHECK(tmk::margin_fails(config, 100, true, 104, tmk::kSgmTotalWeight));
+  CHECK(!tmk::margin_fails(config, 100, true, 105, tmk::kSgmTotalWeight));
+  CHECK_EQ(tmk::normalize_cost(604, tmk::kSgmTotalWeight), 604);
+  CHECK_EQ(tmk::normalize_cost(1, tmk::kSgmTotalWeight), 1);
+
+  // A uniform gray frame: every census code is 0, so C is 0 where x - d >= 0 and
+  // N = 6 elsewhere. Path costs only add, so S(x, 0) = 0 and d1 = 0 everywhere.
+  tmk::FrameResult gray = tmk::run_source(config, grey_source(32, 16, 128));
+  bool zero_winners = true;
+  for (uint16_t winner : gray.winner) zero_winners = zero_winners && winner == 0;
+  CHECK(zero_winners);
+  CHECK_EQ(gray.best_cost[gray.index(20, 8)], 0);
 }
 
 // Memory image
@@ -1328,6 +1834,14 @@ int main() {
       {"median", test_median},
       {"shifted_texture", test_shifted_texture},
       {"naive_random", test_naive_random},
+      {"sgm_hand_frame", test_sgm_hand_frame},
+      {"sgm_path_starts", test_sgm_path_starts},
+      {"sgm_disparity_ends", test_sgm_disparity_ends},
+      {"sgm_penalties", test_sgm_penalties},
+      {"sgm_left_decomposition", test_sgm_left_decomposition},
+      {"sgm_random_bounds", test_sgm_random_bounds},
+      {"sgm_frame", test_sgm_frame},
+      {"sgm_selection", test_sgm_selection},
       {"memory_round_trip", test_memory_round_trip},
       {"renderer", test_renderer},
       {"accuracy_count", test_accuracy_count},
