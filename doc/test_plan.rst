@@ -176,6 +176,12 @@ described in the integration guide, section "Synthesis and layout".
    * - ``make model-tuning``
      - The sweep of the uniqueness ratio and the margin floor on the tuning
        scene set from which the reset value of ``UNIQUENESS`` was chosen
+   * - ``make model-accuracy-sgm``
+     - The accuracy measurement of the fixed-point model in SGM mode (see
+       `SGM penalties`_)
+   * - ``make model-tuning-sgm``
+     - The sweep of P1 and P2 on the tuning scene set from which their reset
+       values were chosen
    * - ``make netlist-x``, ``make netlist-test``
      - The linked netlist of ``make synth`` leaving reset in Icarus, and in
        top-level tests (see `Netlist runs`_)
@@ -1160,6 +1166,42 @@ accuracy nor a tuning scene), and recomputes the uniqueness test at every pixel
 with ``--expect-unique ratio``. In its frame 2,686 pixels with ``C1 < C2`` and
 one tie fail the test, 5,359 pass, and every failing pixel is invalid in
 memory.
+
+SGM penalties
+-------------
+
+The reset values of ``SGM_CTRL.P1`` and ``SGM_CTRL.P2`` are chosen on the same
+tuning scene set and its eight groups, by a rule analogous to the third attempt
+above. It was written here before the sweep was run. ``make model-tuning-sgm``
+runs the fixed-point model on every tuning scene with ``SGM_CTRL.MODE`` = 1 and
+every other register at its reset value (``UNIQUENESS`` 0x0010, the left-right
+check on with threshold 1, the median and refinement on), once for each pair of
+this grid:
+
+* P1 in 0, 1, 2, 3, 4, 6 and 8,
+* P2 in 2, 4, 6, 8, 12, 16, 24, 32, 48 and 64,
+* every pair, P1 above P2 included (70 settings).
+
+The choice then goes as follows.
+
+* A setting qualifies when its bad rate meets 6% in each of the eight groups.
+* Among the qualifying settings the one with the lowest pooled invalid share is
+  chosen.
+* If no setting qualifies, the one with the lowest worst-group bad rate is
+  chosen, ties going to the lower pooled invalid share, and the miss is
+  reported with that figure. The grid is not extended.
+* Any remaining tie goes to the lower P1, then to the lower P2.
+
+Ties are certain in part of the grid. When P1 is at least P2 the neighbour
+terms can never lower ``min(A - M, P2)``, so every such pair gives the same
+output as P1 = P2, and the tie rule picks that pair.
+
+The accuracy scene set is not used to choose. With the chosen pair in place,
+``make model-accuracy-sgm`` measures it once, and the figures go below. The
+limit is the specification's 6% pooled bad rate in SGM mode. There is no double
+model of SGM mode, so no margin is measured. Before this rule was written the
+model had run one tuning scene (``slanted-1``) at P1 = 2 and P2 = 8 to time the
+sweep, and no other SGM setting had been run on either scene set.
 
 Weight checks
 =============
