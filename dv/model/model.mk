@@ -15,7 +15,8 @@ MODEL_TESTS += model-test
 # The accuracy target measured on the model itself
 MODEL_TARGET_TESTS += model-accuracy
 
-.PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts model-tuning
+.PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts model-tuning model-accuracy-sgm \
+	model-tuning-sgm
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
@@ -51,3 +52,11 @@ model-accuracy-parts: $(MODEL_BUILD)/tmk_accuracy
 # UNIQUENESS RATIO and FLOOR swept on the tuning scene set, which shares no scene with the accuracy set
 model-tuning: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy --tuning
+
+# The accuracy target of SGM mode, fixed-point model only
+model-accuracy-sgm: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy --sgm
+
+# SGM_CTRL P1 and P2 swept on the tuning scene set in SGM mode
+model-tuning-sgm: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy --tuning-sgm

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstring>
 #include <limits>
+#include <string>
 
 #include "tmk_model.h"
 
@@ -321,20 +322,210 @@ int run_tuning() {
   return 0;
 }
 
+// Grid of the SGM penalty sweep, fixed in the test plan before the first run
+constexpr uint32_t kTuningP1[] = {0, 1, 2, 3, 4, 6, 8};
+constexpr uint32_t kTuningP2[] = {2, 4, 6, 8, 12, 16, 24, 32, 48, 64};
+
+struct PenaltySetting {
+  uint32_t p1 = 0;
+  uint32_t p2 = 0;
+  tmk::AccuracyCount pooled;
+  tmk::AccuracyCount by_kind[4];
+  tmk::AccuracyCount by_group[tmk::kTuningScenesPerKind];
+
+  const tmk::AccuracyCount& worst_group() const {
+    const tmk::AccuracyCount* worst = &by_group[0];
+    for (const tmk::AccuracyCount& group : by_group) {
+      if (group.bad * worst->considered > worst->bad * group.considered) worst = &group;
+    }
+    return *worst;
+  }
+
+  bool qualifies() const {
+    for (const tmk::AccuracyCount& group : by_group) {
+      if (!within_bad_limit(group)) return false;
+    }
+    return true;
+  }
+};
+
+tmk::Config sgm_config(const tmk::SceneParams& params, uint32_t p1, uint32_t p2) {
+  tmk::Config config = config_for(params);
+  config.sgm_enable = true;
+  config.sgm_p1 = p1;
+  config.sgm_p2 = p2;
+  return config;
+}
+
+// The rule of the test plan. Settings are in grid order (P1, then P2), so a
+// strict comparison leaves every remaining tie to the lower P1 and then the lower P2.
+size_t choose_penalties(const std::vector<PenaltySetting>& settings, bool& qualified) {
+  size_t chosen = settings.size();
+  for (size_t k = 0; k < settings.size(); ++k) {
+    if (!settings[k].qualifies()) continue;
+    if (chosen == settings.size() || settings[k].pooled.invalid < settings[chosen].pooled.invalid) chosen = k;
+  }
+  qualified = chosen != settings.size();
+  if (qualified) return chosen;
+
+  chosen = 0;
+  for (size_t k = 1; k < settings.size(); ++k) {
+    const tmk::AccuracyCount& worst = settings[k].worst_group();
+    const tmk::AccuracyCount& best = settings[chosen].worst_group();
+    unsigned long long lhs = static_cast<unsigned long long>(worst.bad) * best.considered;
+    unsigned long long rhs = static_cast<unsigned long long>(best.bad) * worst.considered;
+    if (lhs < rhs || (lhs == rhs && settings[k].pooled.invalid < settings[chosen].pooled.invalid)) chosen = k;
+  }
+  return chosen;
+}
+
+// Sweeps P1 and P2 of SGM_CTRL over the tuning scene set in SGM mode with every
+// other register at its reset value. Each setting runs every frame afresh,
+// because the path costs depend on both penalties.
+int run_tuning_sgm() {
+  std::vector<std::string> overlap = tmk::tuning_scenes_in_accuracy_set();
+  for (const std::string& name : overlap) {
+    std::fprintf(stderr, "tmk_accuracy: tuning scene %s is in the accuracy scene set\n", name.c_str());
+  }
+  if (!overlap.empty()) return 1;
+
+  std::vector<tmk::TuningScene> scenes = tmk::tuning_scenes();
+  const tmk::SceneKind kinds[] = {tmk::SceneKind::kSlanted, tmk::SceneKind::kSteps, tmk::SceneKind::kPeriodic,
+                                  tmk::SceneKind::kFlat};
+  std::vector<PenaltySetting> settings;
+  for (uint32_t p1 : kTuningP1) {
+    for (uint32_t p2 : kTuningP2) {
+      PenaltySetting setting;
+      setting.p1 = p1;
+      setting.p2 = p2;
+      settings.push_back(setting);
+    }
+  }
+  std::printf("tuning scene set:");
+  for (const tmk::TuningScene& scene : scenes) {
+    std::printf(" %s (seed %llu, group %d)", scene.name.c_str(), static_cast<unsigned long long>(scene.params.seed),
+                scene.group + 1);
+  }
+  std::printf("\nfixed-point model in SGM mode, every register but SGM_CTRL at its reset value\n\n");
+
+  for (const tmk::TuningScene& scene : scenes) {
+    if (scene.group < 0 || scene.group >= tmk::kTuningScenesPerKind) {
+      std::fprintf(stderr, "tmk_accuracy: tuning scene %s has no group\n", scene.name.c_str());
+      return 1;
+    }
+    tmk::StereoFrame frame = tmk::render_scene(scene.params);
+    tmk::SourceFrame source = tmk::source_from_scene(frame);
+    for (PenaltySetting& setting : settings) {
+      tmk::Config config = sgm_config(scene.params, setting.p1, setting.p2);
+      tmk::Config others = config;
+      others.sgm_p1 = tmk::Config().sgm_p1;
+      others.sgm_p2 = tmk::Config().sgm_p2;
+      if (!tmk::at_reset_settings(others)) {
+        std::fprintf(stderr, "tmk_accuracy: a register other than SGM_CTRL left its reset value\n");
+        return 1;
+      }
+      tmk::FrameResult fixed = tmk::run_source(config, source);
+      if (!fixed.ran || !fixed.sgm) {
+        std::fprintf(stderr, "tmk_accuracy: frame did not run in SGM mode, errors 0x%x\n", fixed.config_errors);
+        return 1;
+      }
+      tmk::AccuracyCount count = tmk::count_accuracy(frame, fixed.disparity.data());
+      setting.pooled.add(count);
+      setting.by_group[scene.group].add(count);
+      for (size_t k = 0; k < 4; ++k) {
+        if (scene.params.kind == kinds[k]) setting.by_kind[k].add(count);
+      }
+    }
+  }
+  for (const PenaltySetting& setting : settings) {
+    if (setting.pooled.considered == 0 || setting.pooled.considered != settings[0].pooled.considered) {
+      std::fprintf(stderr, "tmk_accuracy: settings counted different or no pixels\n");
+      return 1;
+    }
+    for (const tmk::AccuracyCount& group : setting.by_group) {
+      if (group.considered == 0) {
+        std::fprintf(stderr, "tmk_accuracy: a group of tuning scenes has no non-occluded pixel\n");
+        return 1;
+      }
+    }
+  }
+
+  const char* kind_names[] = {"slanted", "steps", "periodic", "flat"};
+  std::printf("%4s %4s | %6s | %6s %7s %6s", "", "", "worst", "pooled", "", "");
+  for (const char* kind : kind_names) std::printf(" | %-14s", kind);
+  std::printf("\n%4s %4s | %6s | %6s %7s %6s", "P1", "P2", "group", "bad", "invalid", "strict");
+  for (size_t k = 0; k < 4; ++k) std::printf(" | %6s %7s", "bad", "invalid");
+  std::printf("\n");
+  for (const PenaltySetting& setting : settings) {
+    std::printf("%4u %4u | %6.2f | %6.2f %7.2f %6.2f", setting.p1, setting.p2, setting.worst_group().bad_percent(),
+                setting.pooled.bad_percent(), setting.pooled.invalid_percent(), setting.pooled.strict_percent());
+    for (const tmk::AccuracyCount& count : setting.by_kind) {
+      std::printf(" | %6.2f %7.2f", count.bad_percent(), count.invalid_percent());
+    }
+    std::printf("%s\n", setting.qualifies() ? "" : "  above limit");
+  }
+  std::printf("Percent of the non-occluded pixels, pooled over the scenes of the set, of one group or of one "
+              "kind. worst group: the highest bad rate of the %d groups.\n\n",
+              tmk::kTuningScenesPerKind);
+
+  bool qualified = false;
+  const PenaltySetting& best = settings[choose_penalties(settings, qualified)];
+  if (qualified) {
+    std::printf("chosen penalties: P1 %u, P2 %u (SGM_CTRL 0x%08X in SGM mode), the lowest pooled invalid share "
+                "(%.2f%%) among the settings whose bad rate meets the %.0f%% limit in every group (worst group "
+                "%.2f%%, pooled %.2f%%)\n",
+                best.p1, best.p2, 1u | (best.p1 << 8) | (best.p2 << 16), best.pooled.invalid_percent(),
+                tmk::kAccuracyBadLimit, best.worst_group().bad_percent(), best.pooled.bad_percent());
+  } else {
+    std::printf("no setting meets the %.0f%% limit in every group; chosen penalties: P1 %u, P2 %u, the lowest "
+                "worst-group bad rate (%.2f%%, pooled %.2f%% bad, %.2f%% invalid)\n",
+                tmk::kAccuracyBadLimit, best.p1, best.p2, best.worst_group().bad_percent(),
+                best.pooled.bad_percent(), best.pooled.invalid_percent());
+  }
+  return 0;
+}
+
+// The accuracy target in SGM mode, on the fixed-point model alone
+int run_accuracy_sgm() {
+  tmk::AccuracyTable table({"fixed-point model SGM"});
+  for (const tmk::SceneParams& params : tmk::accuracy_scenes()) {
+    tmk::Config config = config_for(params);
+    config.sgm_enable = true;
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(scene));
+    if (!fixed.ran) {
+      std::fprintf(stderr, "tmk_accuracy: configuration rejected, errors 0x%x\n", fixed.config_errors);
+      return 1;
+    }
+    table.add(params, config, {tmk::count_accuracy(scene, fixed.disparity.data())});
+  }
+  std::printf("accuracy scene set, reset configuration in SGM mode (P1 %u, P2 %u)\n", tmk::Config().sgm_p1,
+              tmk::Config().sgm_p2);
+  table.print();
+  std::vector<std::string> failures = table.check(0);
+  for (const std::string& failure : failures) std::printf("MISSED %s\n", failure.c_str());
+  std::printf("accuracy target in SGM mode: %s\n", failures.empty() ? "met" : "missed");
+  return failures.empty() ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
-  bool parts = argc == 2 && !std::strcmp(argv[1], "--parts");
-  bool tuning = argc == 2 && !std::strcmp(argv[1], "--tuning");
-  if (argc > 2 || (argc == 2 && !parts && !tuning)) {
-    std::fprintf(stderr, "usage: tmk_accuracy [--parts | --tuning]\n");
+  const char* options[] = {"--parts", "--tuning", "--sgm", "--tuning-sgm"};
+  std::string option = argc == 2 ? argv[1] : "";
+  bool known = argc == 1;
+  for (const char* name : options) known = known || option == name;
+  if (argc > 2 || !known) {
+    std::fprintf(stderr, "usage: tmk_accuracy [--parts | --tuning | --sgm | --tuning-sgm]\n");
     return 2;
   }
-  if (parts) {
+  if (option == "--parts") {
     print_parts();
     return 0;
   }
-  if (tuning) return run_tuning();
+  if (option == "--tuning") return run_tuning();
+  if (option == "--sgm") return run_accuracy_sgm();
+  if (option == "--tuning-sgm") return run_tuning_sgm();
 
   tmk::AccuracyTable table({"fixed-point model", "double model"});
   for (const tmk::SceneParams& params : tmk::accuracy_scenes()) {

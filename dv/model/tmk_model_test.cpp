@@ -1757,6 +1757,26 @@ void test_accuracy_checks() {
   tmk::AccuracyTable empty({"tested", "double model"});
   CHECK(!empty.check(0).empty());
 
+  // SGM mode: the bad-rate limit alone, one output, and every frame in SGM mode
+  auto sgm_failures = [&](size_t bad, size_t invalid, int mixed_at) {
+    tmk::AccuracyTable table({"tested"});
+    for (size_t k = 0; k < scenes.size(); ++k) {
+      tmk::Config config = tmk::Config::for_frame(320, 240, 64);
+      config.sgm_enable = static_cast<int>(k) != mixed_at;
+      table.add(scenes[k], config, {counts(bad, invalid)});
+    }
+    return table.check(0).size();
+  };
+  CHECK_EQ(sgm_failures(60, 900, -1), 0);
+  CHECK_EQ(sgm_failures(61, 0, -1), 1);
+  CHECK_EQ(sgm_failures(0, 0, 2), 1);
+  tmk::Config sgm_penalty = reset;
+  sgm_penalty.sgm_p2 = 9;
+  CHECK(!tmk::at_reset_settings(sgm_penalty));
+  sgm_penalty = reset;
+  sgm_penalty.sgm_enable = true;
+  CHECK(tmk::at_reset_settings(sgm_penalty));
+
   // Tuning scene set, apart from the accuracy set
   std::vector<tmk::TuningScene> tuning = tmk::tuning_scenes();
   CHECK(tmk::tuning_scenes_in_accuracy_set().empty());
