@@ -415,7 +415,7 @@ Register map
    * - 0x090
      - ``SGM_CTRL``
      - RW
-     - 0x00080200
+     - 0x00020000
      - ``[0]`` MODE, 0 ASW, 1 SGM, ``[14:8]`` P1 and ``[22:16]`` P2, the
        penalties of SGM mode
    * - 0x100 to 0x15C
@@ -629,7 +629,7 @@ base 0, the smallest legal strides, the default census pattern and weight table
 below, uniqueness ratio 16 and margin floor 0 (the margin test off), the
 left-right check on with threshold 1, the median and refinement on, confidence
 gain 0, the invalid outside policy, and ASW mode with the SGM penalties
-P1 = 2 and P2 = 8.
+P1 = 0 and P2 = 2.
 
 The default census pattern has six points:
 

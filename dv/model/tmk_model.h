@@ -57,7 +57,7 @@ constexpr uint32_t kRecord1 = 0x240;
 
 // Values of the read-only ID and the reset value of SGM_CTRL
 constexpr uint32_t kIdValue = 0x544D4B11;
-constexpr uint32_t kSgmCtrlReset = 0x00080200;
+constexpr uint32_t kSgmCtrlReset = 0x00020000;
 
 // Frame record cause bits
 namespace cause {
@@ -141,8 +141,8 @@ struct Config {
   uint32_t conf_gain = 0;
   // SGM_CTRL MODE, P1 and P2
   bool sgm_enable = false;
-  uint32_t sgm_p1 = 2;
-  uint32_t sgm_p2 = 8;
+  uint32_t sgm_p1 = 0;
+  uint32_t sgm_p2 = 2;
 
   Config();
 

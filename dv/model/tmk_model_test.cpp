@@ -113,11 +113,11 @@ void test_config_reset() {
   CHECK(config.write_register(tmk::reg::kWeightTable0 + 12, 0xFFFFFFFF));
   CHECK(config.read_register(tmk::reg::kWeightTable0 + 12, value));
   CHECK_EQ(value, 0x00777777);
-  CHECK_EQ(tmk::kSgmCtrlReset, 0x00080200);
+  CHECK_EQ(tmk::kSgmCtrlReset, 0x00020000);
   CHECK_EQ(tmk::kIdValue, 0x544D4B11);
   CHECK(!config.sgm_enable);
-  CHECK_EQ(config.sgm_p1, 2);
-  CHECK_EQ(config.sgm_p2, 8);
+  CHECK_EQ(config.sgm_p1, 0);
+  CHECK_EQ(config.sgm_p2, 2);
   CHECK(config.write_register(tmk::reg::kSgmCtrl, 0xFFFFFFFF));
   CHECK(config.sgm_enable);
   CHECK_EQ(config.sgm_p1, 127);
