@@ -1203,6 +1203,154 @@ model of SGM mode, so no margin is measured. Before this rule was written the
 model had run one tuning scene (``slanted-1``) at P1 = 2 and P2 = 8 to time the
 sweep, and no other SGM setting had been run on either scene set.
 
+``make model-tuning-sgm`` ran the grid once, in about eleven minutes. No setting
+qualifies. Every pair misses 6% in at least one group, so the rule took the
+lowest worst-group bad rate, which is P1 = 0 and P2 = 2 (6.59% in the worst
+group, 4.63% bad and 26.96% invalid pooled). The reset value of ``SGM_CTRL``
+is therefore 0x00020000 (ASW mode, P1 0, P2 2) instead of the provisional
+0x00080200. At that earlier pair the tuning set had 9.11% bad in the worst
+group, 7.13% bad and 10.62% invalid pooled.
+
+.. list-table:: SGM penalties, worst-group bad rate in percent of the non-occluded pixels by P1 (rows) and P2 (columns), fixed-point model on the tuning scene set (``make model-tuning-sgm``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - P1
+     - 2
+     - 4
+     - 6
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - 0
+     - 6.59
+     - 8.56
+     - 10.21
+     - 11.27
+     - 13.28
+     - 14.53
+     - 15.73
+     - 15.87
+     - 15.80
+     - 15.04
+   * - 1
+     - 8.22
+     - 8.87
+     - 8.71
+     - 9.43
+     - 11.45
+     - 13.62
+     - 16.83
+     - 18.13
+     - 18.29
+     - 18.83
+   * - 2
+     - 8.20
+     - 9.12
+     - 8.93
+     - 9.11
+     - 10.67
+     - 13.01
+     - 16.26
+     - 18.38
+     - 19.85
+     - 20.33
+   * - 3
+     - 8.20
+     - 9.31
+     - 9.28
+     - 9.11
+     - 10.45
+     - 12.44
+     - 15.94
+     - 18.39
+     - 20.71
+     - 21.65
+   * - 4
+     - 8.20
+     - 9.38
+     - 9.53
+     - 9.35
+     - 10.29
+     - 12.01
+     - 15.69
+     - 18.02
+     - 21.29
+     - 22.44
+   * - 6
+     - 8.20
+     - 9.38
+     - 9.82
+     - 9.69
+     - 10.15
+     - 11.55
+     - 15.33
+     - 17.56
+     - 21.21
+     - 23.30
+   * - 8
+     - 8.20
+     - 9.38
+     - 9.82
+     - 9.99
+     - 9.63
+     - 11.36
+     - 14.87
+     - 17.43
+     - 20.60
+     - 23.15
+
+The periodic scenes decide the result. Their bad rate is lowest at P1 0 and
+P2 2 (15.11%) and lies between 16.88% and 44.23% at every other pair. With P1
+at 1 or above the flat scenes have 5.91% to 14.70% bad, while P1 = 0 keeps them below 2%
+at an invalid share above 30%. We have not traced which pixels move between
+bad and invalid. The chosen pair lies in a corner of the grid, and the worst
+group still falls toward it, so a P2 of 0 or 1 was not measured and might do
+better. The rule does not extend the grid.
+
+With 0x00020000 in place ``make model-accuracy-sgm`` ran once on the accuracy
+scene set and met the limit.
+
+.. list-table:: Accuracy scene set in SGM mode at P1 0 and P2 2, fixed-point model, percent of the non-occluded pixels (``make model-accuracy-sgm``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - Scene
+     - Bad
+     - Invalid
+     - Strict
+   * - slanted
+     - 0.99
+     - 13.22
+     - 14.21
+   * - steps
+     - 1.13
+     - 14.70
+     - 15.83
+   * - periodic
+     - 16.01
+     - 49.46
+     - 65.47
+   * - flat
+     - 1.40
+     - 34.17
+     - 35.58
+   * - pooled
+     - 4.85
+     - 27.93
+     - 32.78
+
+The pooled bad rate of 4.85% meets the 6% limit, although the tuning set's
+worst group did not (6.59%), so the margin that the group rule was meant to
+give is absent in SGM mode. The invalid share is 6.41 points above that of ASW
+mode at its reset value (21.52%), and SGM mode has no limit on it. The block's
+own figure needs the harness's accuracy test in SGM mode, which was not run
+here.
+
 Weight checks
 =============
 
