@@ -225,6 +225,94 @@ void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparit
   }
 }
 
+// Semi-global path costs
+namespace {
+
+// L_r(p, .) from the cost vector of p and the path vector of its predecessor q
+void sgm_step(const uint8_t* cost, const uint16_t* previous, int levels, int p1, int p2, uint16_t* path) {
+  int lowest = previous[0];
+  for (int e = 1; e < levels; ++e) lowest = std::min<int>(lowest, previous[e]);
+  for (int d = 0; d < levels; ++d) {
+    int candidate = previous[d];
+    if (d > 0) candidate = std::min(candidate, previous[d - 1] + p1);
+    if (d < levels - 1) candidate = std::min(candidate, previous[d + 1] + p1);
+    check(candidate >= lowest, "path candidate below the predecessor minimum");
+    path[d] = static_cast<uint16_t>(cost[d] + std::min(candidate - lowest, p2));
+  }
+}
+
+}  // namespace
+
+void sgm_path_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2,
+                  std::vector<uint16_t>& sum) {
+  check(width >= 1 && height >= 1 && levels >= 1, "SGM frame size below 1");
+  check(p1 >= 0 && p1 <= kSgmPenaltyMax && p2 >= 0 && p2 <= kSgmPenaltyMax, "SGM penalty outside 0 to 127");
+  const size_t row_size = static_cast<size_t>(width) * levels;
+  check(cost.size() == row_size * height, "SGM cost size differs from the frame");
+  const int largest_cost = cost.empty() ? 0 : *std::max_element(cost.begin(), cost.end());
+  const int path_bound = largest_cost + p2;
+
+  // Paths 1 to 3 read the row above, path 0 the pixel to the left
+  std::vector<uint16_t> above[kSgmPaths];
+  std::vector<uint16_t> current[kSgmPaths];
+  for (int r = 1; r < kSgmPaths; ++r) {
+    above[r].assign(row_size, 0);
+    current[r].assign(row_size, 0);
+  }
+  current[0].assign(row_size, 0);
+  sum.assign(cost.size(), 0);
+
+  for (int y = 0; y < height; ++y) {
+    const uint8_t* row_cost = &cost[static_cast<size_t>(y) * row_size];
+    for (int x = 0; x < width; ++x) {
+      const size_t k = static_cast<size_t>(x) * levels;
+      const uint8_t* c = row_cost + k;
+      uint16_t* left = &current[0][k];
+      uint16_t* diagonal = &current[1][k];
+      uint16_t* vertical = &current[2][k];
+      uint16_t* anti_diagonal = &current[3][k];
+
+      // Path starts
+      auto start = [&](uint16_t* path) {
+        for (int d = 0; d < levels; ++d) path[d] = c[d];
+      };
+      if (x == 0) {
+        start(left);
+      } else {
+        sgm_step(c, &current[0][k - levels], levels, p1, p2, left);
+      }
+      if (x == 0 || y == 0) {
+        start(diagonal);
+      } else {
+        sgm_step(c, &above[1][k - levels], levels, p1, p2, diagonal);
+      }
+      if (y == 0) {
+        start(vertical);
+      } else {
+        sgm_step(c, &above[2][k], levels, p1, p2, vertical);
+      }
+      if (x == width - 1 || y == 0) {
+        start(anti_diagonal);
+      } else {
+        sgm_step(c, &above[3][k + levels], levels, p1, p2, anti_diagonal);
+      }
+
+      uint16_t* s = &sum[static_cast<size_t>(y) * row_size + k];
+      for (int d = 0; d < levels; ++d) {
+        int total = 0;
+        for (int r = 0; r < kSgmPaths; ++r) {
+          int path = current[r][k + d];
+          check(path >= c[d] && path <= c[d] + p2 && path <= path_bound, "path cost above its bound");
+          total += path;
+        }
+        check(total <= static_cast<int>(kSgmSumBound), "SGM sum above 604");
+        s[d] = static_cast<uint16_t>(total);
+      }
+    }
+    for (int r = 1; r < kSgmPaths; ++r) std::swap(above[r], current[r]);
+  }
+}
+
 // Configuration registers
 Config::Config() {
   for (int k = 0; k < 6; ++k) {
@@ -310,6 +398,11 @@ bool Config::write_register(uint32_t offset, uint32_t value) {
       refine_enable = (value >> 1) & 1;
       return true;
     case reg::kConfCtrl: conf_gain = value & 7; return true;
+    case reg::kSgmCtrl:
+      sgm_enable = value & 1;
+      sgm_p1 = (value >> 8) & 0x7F;
+      sgm_p2 = (value >> 16) & 0x7F;
+      return true;
     default: return false;
   }
 }
@@ -348,6 +441,7 @@ bool Config::read_register(uint32_t offset, uint32_t& value) const {
     case reg::kLrCtrl: value = (lr_enable ? 1u : 0u) | (lr_threshold << 8); return true;
     case reg::kPostCtrl: value = (median_enable ? 1u : 0u) | (refine_enable ? 2u : 0u); return true;
     case reg::kConfCtrl: value = conf_gain; return true;
+    case reg::kSgmCtrl: value = (sgm_enable ? 1u : 0u) | (sgm_p1 << 8) | (sgm_p2 << 16); return true;
     default: return false;
   }
 }
@@ -483,6 +577,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   r.width = width;
   r.height = height;
   r.ndisp = levels;
+  r.sgm = config.sgm_enable;
 
   // Rectification
   Rectified left = interpolate_mesh(source.left_mesh, width, height);
@@ -540,6 +635,17 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     r.probes.push_back(entry);
   }
 
+  auto fill_cost_row = [&](int row, uint8_t* slot) {
+    for (int x = 0; x < width; ++x) {
+      uint32_t code = r.left_code[static_cast<size_t>(row) * width + x];
+      for (int d = 0; d < levels; ++d) {
+        uint8_t cost = static_cast<uint8_t>(points);
+        if (x - d >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + x - d]));
+        slot[static_cast<size_t>(x) * levels + d] = cost;
+      }
+    }
+  };
+
   // Cost rows are kept in a ring of 31, computed once per row
   const int ring = 2 * kWindowRadius + 1;
   std::vector<uint8_t> cost_ring(static_cast<size_t>(ring) * width * levels);
@@ -547,23 +653,30 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   auto cost_row = [&](int row) -> const uint8_t* {
     uint8_t* slot = &cost_ring[static_cast<size_t>(row % ring) * width * levels];
     if (ring_row[row % ring] != row) {
-      for (int x = 0; x < width; ++x) {
-        uint32_t code = r.left_code[static_cast<size_t>(row) * width + x];
-        for (int d = 0; d < levels; ++d) {
-          uint8_t cost = static_cast<uint8_t>(points);
-          if (x - d >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + x - d]));
-          slot[static_cast<size_t>(x) * levels + d] = cost;
-        }
-      }
+      fill_cost_row(row, slot);
       ring_row[row % ring] = row;
     }
     return slot;
   };
 
+  // SGM mode takes the whole cost volume and its path sums before the rows
+  const bool sgm = config.sgm_enable;
+  const size_t row_size = static_cast<size_t>(width) * levels;
+  std::vector<uint8_t> sgm_cost;
+  std::vector<uint16_t> sgm_sum;
+  if (sgm) {
+    sgm_cost.resize(row_size * height);
+    for (int y = 0; y < height; ++y) fill_cost_row(y, &sgm_cost[static_cast<size_t>(y) * row_size]);
+    sgm_path_sum(sgm_cost, width, height, levels, static_cast<int>(config.sgm_p1), static_cast<int>(config.sgm_p2),
+                 sgm_sum);
+  }
+
   std::vector<uint32_t> vertical(static_cast<size_t>(width) * levels);
   std::vector<uint64_t> horizontal(static_cast<size_t>(width) * levels);
   std::vector<uint64_t> normalized(static_cast<size_t>(width) * levels);
-  for (int y = 0; y < height; ++y) {
+
+  // ASW mode aggregates one row at a time
+  auto aggregate_row = [&](int y) {
     // Vertical pass
     std::fill(vertical.begin(), vertical.end(), 0);
     for (int j = -kWindowRadius; j <= kWindowRadius; ++j) {
@@ -597,6 +710,16 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
         for (int d = 0; d < levels; ++d) sums[d] += weight * source_sums[d];
       }
     }
+  };
+
+  for (int y = 0; y < height; ++y) {
+    if (sgm) {
+      for (size_t k = 0; k < row_size; ++k) horizontal[k] = sgm_sum[static_cast<size_t>(y) * row_size + k];
+      for (int x = 0; x < width; ++x) r.total_weight[r.index(x, y)] = kSgmTotalWeight;
+    } else {
+      aggregate_row(y);
+    }
+
     // Right-view normalization
     for (int x = 0; x < width; ++x) {
       size_t i = r.index(x, y);
@@ -605,6 +728,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
         size_t k = static_cast<size_t>(x) * levels + d;
         normalized[k] = normalize_cost(horizontal[k], r.total_weight[i]);
         check(normalized[k] <= kNormalizedBound, "normalized cost above its bound");
+        check(!sgm || normalized[k] == horizontal[k], "normalized SGM sum differs from S");
       }
     }
 
@@ -616,7 +740,10 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
       if (probe.y != y) continue;
       const uint8_t* costs = cost_row(y);
       probe.cost.assign(costs + static_cast<size_t>(probe.x) * levels, costs + static_cast<size_t>(probe.x + 1) * levels);
-      probe.vertical.assign(&vertical[static_cast<size_t>(probe.x) * levels], &vertical[static_cast<size_t>(probe.x + 1) * levels]);
+      if (!sgm) {
+        probe.vertical.assign(&vertical[static_cast<size_t>(probe.x) * levels],
+                              &vertical[static_cast<size_t>(probe.x + 1) * levels]);
+      }
       probe.horizontal.assign(&horizontal[static_cast<size_t>(probe.x) * levels],
                               &horizontal[static_cast<size_t>(probe.x + 1) * levels]);
       probe.normalized.assign(&normalized[static_cast<size_t>(probe.x) * levels],

@@ -49,10 +49,15 @@ constexpr uint32_t kUniqueness = 0x080;
 constexpr uint32_t kLrCtrl = 0x084;
 constexpr uint32_t kPostCtrl = 0x088;
 constexpr uint32_t kConfCtrl = 0x08C;
+constexpr uint32_t kSgmCtrl = 0x090;
 constexpr uint32_t kCensusPoint0 = 0x100;
 constexpr uint32_t kRecord0 = 0x200;
 constexpr uint32_t kRecord1 = 0x240;
 }  // namespace reg
+
+// Values of the read-only ID and the reset value of SGM_CTRL
+constexpr uint32_t kIdValue = 0x544D4B11;
+constexpr uint32_t kSgmCtrlReset = 0x00020000;
 
 // Frame record cause bits
 namespace cause {
@@ -89,6 +94,11 @@ constexpr uint64_t kHorizontalBound = 94470144;
 constexpr uint32_t kColumnWeightBound = 1984;
 constexpr uint32_t kTotalWeightBound = 3936256;
 constexpr uint64_t kNormalizedBound = 12288;
+constexpr int kSgmPaths = 4;
+constexpr int kSgmPenaltyMax = 127;
+constexpr uint32_t kSgmSumBound = 604;
+// Total weight of every pixel in SGM mode, so that Hn = S
+constexpr uint32_t kSgmTotalWeight = 512;
 
 // Field values of the working configuration registers. The constructor gives the
 // reset values. Fields hold exactly what the register fields can hold.
@@ -129,6 +139,10 @@ struct Config {
   bool median_enable = true;
   bool refine_enable = true;
   uint32_t conf_gain = 0;
+  // SGM_CTRL MODE, P1 and P2
+  bool sgm_enable = false;
+  uint32_t sgm_p1 = 0;
+  uint32_t sgm_p2 = 2;
 
   Config();
 
@@ -205,6 +219,7 @@ struct FrameResult {
   int width = 0;
   int height = 0;
   int ndisp = 0;
+  bool sgm = false;
 
   // Rectification, source positions in 1/64 pixel
   std::vector<int64_t> left_px;
@@ -275,7 +290,8 @@ void finish_frame(const Config& config, FrameResult& result);
 void store_outputs(const Config& config, const FrameResult& result, Memory& memory);
 
 // Unquantized weights 64 exp(-dist ln2 / 5) on a real distance, same pipeline otherwise.
-// It reuses the rectified planes and census codes of a fixed-point run.
+// It reuses the rectified planes and census codes of a fixed-point run. There is
+// no double model of SGM mode, and it throws ModelError when asked for one.
 struct DoubleResult {
   int width = 0;
   int height = 0;
@@ -325,11 +341,13 @@ AccuracyCount count_accuracy(const StereoFrame& scene, const std::vector<double>
 constexpr double kAccuracyBadLimit = 6.0;
 constexpr double kAccuracyMarginPoints = 1.0;
 
-// True when every field that the accuracy target fixes holds its reset value
+// True when every field that the accuracy target fixes holds its reset value.
+// SGM_CTRL.MODE is left out, because the target runs in both modes.
 bool at_reset_settings(const Config& config);
 
 // Per-scene counts of several outputs of the accuracy scene set, printed as one
-// table. The last output is the double model, which the checks compare against.
+// table. In ASW mode the last output is the double model, which the checks
+// compare against. In SGM mode only the bad-rate limit applies.
 class AccuracyTable {
  public:
   explicit AccuracyTable(std::vector<std::string> outputs);
@@ -343,6 +361,8 @@ class AccuracyTable {
   std::vector<std::string> outputs_;
   std::vector<SceneParams> scenes_;
   bool at_reset_ = true;
+  bool sgm_ = false;
+  bool mixed_modes_ = false;
   std::vector<std::vector<AccuracyCount>> counts_;
 };
 
@@ -388,6 +408,11 @@ uint64_t normalize_cost(uint64_t horizontal, uint32_t total_weight);
 
 // Right disparities of one row from its normalized sums, costs[x * levels + d]
 void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities);
+
+// Sum S of the four SGM path costs of a frame. cost and sum are indexed
+// [(y * width + x) * levels + d]. Throws ModelError when a path cost exceeds the
+// largest cost plus P2 or S exceeds 604.
+void sgm_path_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2, std::vector<uint16_t>& sum);
 
 // Invalid-aware 3x3 median of a pre-median plane
 void median_filter(const std::vector<uint16_t>& input, int width, int height, std::vector<uint16_t>& output);
