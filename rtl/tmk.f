@@ -31,6 +31,9 @@ rtl/tmk_hagg_lane.sv
 rtl/tmk_hagg_slot.sv
 rtl/tmk_hagg_out.sv
 rtl/tmk_hagg.sv
+rtl/tmk_sgm_left.sv
+rtl/tmk_sgm_path.sv
+rtl/tmk_sgm.sv
 rtl/tmk_sel_best.sv
 rtl/tmk_sel_finish.sv
 rtl/tmk_sel_head.sv

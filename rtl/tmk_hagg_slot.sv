@@ -19,7 +19,7 @@ module tmk_hagg_slot
     // The assertions read the reset in disable iff, which is not a synchronous use
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only ndisp is used here
+    // Only ndisp and the mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tmk_frame_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -56,6 +56,9 @@ module tmk_hagg_slot
   end
 
   typedef wcode_t [WindowSize-1:0] weights_t;
+
+  // SGM mode keeps the centre column alone, at weight 1
+  localparam weights_t CentreWeight = weights_t'(1) << (HalfWindowSize * WeightCodeWidth);
 
   logic flush;
   assign flush = frame_start_i || frame_abort_i;
@@ -146,7 +149,7 @@ module tmk_hagg_slot
 
   always_ff @(posedge clk_i) begin
     if (accept && group_i.group == '0) begin
-      weight_q <= slot_order(group_i.side.wh, seen_d, slot_d);
+      weight_q <= slot_order(cfg_i.sgm_enable ? CentreWeight : group_i.side.wh, seen_d, slot_d);
     end
   end
 
@@ -188,7 +191,7 @@ module tmk_hagg_slot
 
   // The weights taken with the first group are those of the step in process
   weights_t step_weight;
-  assign step_weight = slot_order(in_q.side.wh, seen_q, slot_q);
+  assign step_weight = slot_order(cfg_i.sgm_enable ? CentreWeight : in_q.side.wh, seen_q, slot_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q |-> weight_q == step_weight)
   else $error("tmk_hagg_slot: weights out of step at slot %0d", slot_q);

@@ -29,11 +29,11 @@ module tmk_regs
     output logic           irq_o
 );
 
-  // Identifier TMK and version 1.0
-  localparam logic [31:0] BlockId = {24'h544D4B, 4'd1, 4'd0};
+  // Identifier TMK and version 1.1
+  localparam logic [31:0] BlockId = {24'h544D4B, 4'd1, 4'd1};
 
-  // Working registers 0x020 to 0x08C, then the census points 0x100 to 0x15C
-  localparam int unsigned ConfigMain = 28;
+  // Working registers 0x020 to 0x090, then the census points 0x100 to 0x15C
+  localparam int unsigned ConfigMain = 29;
   localparam int unsigned ConfigCount = ConfigMain + CensusPointCount;
   localparam int unsigned ConfigIndexWidth = $clog2(ConfigCount);
   localparam int unsigned RecordWords = 9;
@@ -62,6 +62,7 @@ module tmk_regs
   localparam int unsigned RegLrCtrl = 25;
   localparam int unsigned RegPostCtrl = 26;
   localparam int unsigned RegConfCtrl = 27;
+  localparam int unsigned RegSgmCtrl = 28;
 
   // Record words
   localparam int unsigned RecSeq = 0;
@@ -120,6 +121,7 @@ module tmk_regs
   localparam word_t UniquenessReset = word_t'({MarginFloorReset, UniquenessRatioReset});
   localparam word_t LrCtrlReset = 32'h0000_0101;
   localparam word_t PostCtrlReset = 32'h0000_0003;
+  localparam word_t SgmCtrlReset = 32'h0008_0200;
 
   // Writable bits of the working registers
   localparam word_t FrameSizeMask = word_t'({CoordWidth{1'b1}});
@@ -134,6 +136,7 @@ module tmk_regs
   localparam word_t LrCtrlMask = 32'h0000_7F01;
   localparam word_t PostCtrlMask = 32'h0000_0003;
   localparam word_t ConfCtrlMask = word_t'({ConfGainWidth{1'b1}});
+  localparam word_t SgmCtrlMask = 32'h007F_7F01;
   localparam word_t CensusPointMask = 32'h0000_0F0F;
 
   // Default census pattern, DY in [11:8] and DX in [3:0], two's complement
@@ -170,6 +173,7 @@ module tmk_regs
       RegWeightTable + 3: return WeightTableReset[3];
       RegLrCtrl: return LrCtrlReset;
       RegPostCtrl: return PostCtrlReset;
+      RegSgmCtrl: return SgmCtrlReset;
       default: return '0;
     endcase
   endfunction
@@ -190,6 +194,7 @@ module tmk_regs
       RegLrCtrl: return LrCtrlMask;
       RegPostCtrl: return PostCtrlMask;
       RegConfCtrl: return ConfCtrlMask;
+      RegSgmCtrl: return SgmCtrlMask;
       default: return PlaneMask;
     endcase
   endfunction
@@ -239,6 +244,9 @@ module tmk_regs
     result.median_enable = config_words[RegPostCtrl][0];
     result.refine_enable = config_words[RegPostCtrl][1];
     result.conf_gain     = config_words[RegConfCtrl][ConfGainWidth-1:0];
+    result.sgm_enable    = config_words[RegSgmCtrl][0];
+    result.sgm_p1        = config_words[RegSgmCtrl][8+:SgmPenaltyWidth];
+    result.sgm_p2        = config_words[RegSgmCtrl][16+:SgmPenaltyWidth];
     return result;
   endfunction
 
@@ -289,7 +297,7 @@ module tmk_regs
   always_comb begin
     config_hit   = 1'b0;
     config_index = '0;
-    if (address[1:0] == 2'b00 && address >= 12'h020 && address <= 12'h08C) begin
+    if (address[1:0] == 2'b00 && address >= 12'h020 && address <= 12'h090) begin
       config_hit   = 1'b1;
       config_index = ConfigIndexWidth'(address[7:2] - 6'd8);
     end else if (address[1:0] == 2'b00 && address >= 12'h100 && address <= 12'h15C) begin

@@ -89,6 +89,9 @@ module tmk_top
   tmk_hgroup_t                     hgroup;
   logic                            hgroup_valid;
   logic                            hgroup_ready;
+  tmk_hgroup_t                     sgm_group;
+  logic                            sgm_group_valid;
+  logic                            sgm_group_ready;
   tmk_left_res_t                   left_res;
   logic                            left_res_valid;
   logic                            left_res_ready;
@@ -347,9 +350,9 @@ module tmk_top
       .group_ready_i(hgroup_ready)
   );
 
-  tmk_sel #(
+  tmk_sgm #(
       .Cfg(Cfg)
-  ) u_sel (
+  ) u_sgm (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (frame_cfg),
@@ -358,6 +361,22 @@ module tmk_top
       .group_i      (hgroup),
       .group_valid_i(hgroup_valid),
       .group_ready_o(hgroup_ready),
+      .group_o      (sgm_group),
+      .group_valid_o(sgm_group_valid),
+      .group_ready_i(sgm_group_ready)
+  );
+
+  tmk_sel #(
+      .Cfg(Cfg)
+  ) u_sel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (frame_cfg),
+      .frame_start_i(frame_start),
+      .frame_abort_i(frame_abort),
+      .group_i      (sgm_group),
+      .group_valid_i(sgm_group_valid),
+      .group_ready_o(sgm_group_ready),
       .left_o       (left_res),
       .left_valid_o (left_res_valid),
       .left_ready_i (left_res_ready),

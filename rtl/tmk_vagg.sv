@@ -15,7 +15,7 @@ module tmk_vagg
     // The assertions read the reset in disable iff, which is not a synchronous use
     input  logic           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only ndisp and the census point count are used here
+    // Only ndisp, the census point count and the mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tmk_frame_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,6 +61,7 @@ module tmk_vagg
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ndisp_i           (cfg_i.ndisp),
+      .sgm_enable_i      (cfg_i.sgm_enable),
       .frame_start_i     (frame_start_i),
       .frame_abort_i     (frame_abort_i),
       .flush_o           (flush),

@@ -34,6 +34,7 @@
 #define TMK_LR_CTRL               0x084u
 #define TMK_POST_CTRL             0x088u
 #define TMK_CONF_CTRL             0x08Cu
+#define TMK_SGM_CTRL              0x090u
 #define TMK_CENSUS_POINT(n)       (0x100u + 4u * (n)) /* n = 0 to 23 */
 
 /* Frame records, r = 0 or 1 */
@@ -88,6 +89,12 @@
 #define TMK_POST_CTRL_MEDIAN      (1u << 0)
 #define TMK_POST_CTRL_REFINE      (1u << 1)
 #define TMK_CONF_CTRL_GAIN_MASK   0x7u
+#define TMK_SGM_CTRL_MODE         (1u << 0)
+#define TMK_SGM_CTRL_P1_SHIFT     8u
+#define TMK_SGM_CTRL_P1_MASK      (0x7Fu << 8)
+#define TMK_SGM_CTRL_P2_SHIFT     16u
+#define TMK_SGM_CTRL_P2_MASK      (0x7Fu << 16)
+#define TMK_SGM_CTRL_MASK         0x007F7F01u
 #define TMK_CENSUS_DX_SHIFT       0u
 #define TMK_CENSUS_DX_MASK        0xFu
 #define TMK_CENSUS_DY_SHIFT       8u
@@ -124,7 +131,7 @@
 #define TMK_ID_MINOR_MASK         0x0Fu
 
 /* Reset values */
-#define TMK_ID_VALUE              0x544D4B10u
+#define TMK_ID_VALUE              0x544D4B11u
 #define TMK_STATUS_RESET          0x00000008u
 #define TMK_FRAME_WIDTH_RESET     1280u
 #define TMK_FRAME_HEIGHT_RESET    800u
@@ -146,6 +153,7 @@
 #define TMK_LR_CTRL_RESET         0x101u
 #define TMK_POST_CTRL_RESET       0x3u
 #define TMK_CONF_CTRL_RESET       0x0u
+#define TMK_SGM_CTRL_RESET        0x00080200u
 #define TMK_CENSUS_POINT0_RESET   0x0D0Eu /* (-2, -3) */
 #define TMK_CENSUS_POINT1_RESET   0x0D02u /* (2, -3) */
 #define TMK_CENSUS_POINT2_RESET   0x000Du /* (-3, 0) */

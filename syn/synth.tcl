@@ -6,7 +6,7 @@ set mode [expr {[info exists ::env(SYNTH_MODE)] ? $::env(SYNTH_MODE) : "whole"}]
 
 # Unit boundaries, and the aggregation lanes, stay for per-unit figures
 set units {tmk_regs tmk_rd tmk_mesh tmk_tcache tmk_remap tmk_lbuf tmk_cwgt tmk_vagg tmk_hagg
-  tmk_sel tmk_post}
+  tmk_sgm tmk_sel tmk_post}
 set lanes {tmk_vagg_lane tmk_hagg_lane}
 
 source syn/libs.tcl

@@ -9,7 +9,7 @@ import sys
 from collections import defaultdict
 
 UNITS = ["tmk_regs", "tmk_rd", "tmk_mesh", "tmk_tcache", "tmk_remap", "tmk_lbuf", "tmk_cwgt", "tmk_vagg",
-         "tmk_hagg", "tmk_sel", "tmk_post"]
+         "tmk_hagg", "tmk_sgm", "tmk_sel", "tmk_post"]
 # Rows of the report: the units, then tmk_top and the package functions
 REPORT_UNITS = UNITS + ["tmk_top", "tmk_pkg"]
 # Parts of tmk_top that sit in modules of their own

@@ -10,9 +10,16 @@ static_assert(((TMK_WEIGHT_TABLE0_RESET >> TMK_WEIGHT_ENTRY_SHIFT(0)) & TMK_WEIG
               "weight entry 0");
 static_assert(TMK_ID_VALUE >> TMK_ID_BLOCK_SHIFT == 0x544D4Bu, "ID block");
 static_assert((TMK_ID_VALUE & TMK_ID_MAJOR_MASK) >> TMK_ID_MAJOR_SHIFT == 1u, "ID major version");
-static_assert((TMK_ID_VALUE & TMK_ID_MINOR_MASK) == 0u, "ID minor version");
+static_assert((TMK_ID_VALUE & TMK_ID_MINOR_MASK) == 1u, "ID minor version");
 static_assert(TMK_WEIGHT_ENTRY_REG(29) == 3u && TMK_WEIGHT_ENTRY_SHIFT(29) == 20u, "weight entry 29");
 static_assert((TMK_UNIQUENESS_RATIO_MASK | TMK_UNIQUENESS_FLOOR_MASK) == TMK_UNIQUENESS_MASK,
               "uniqueness fields");
+
+static_assert((TMK_SGM_CTRL_MODE | TMK_SGM_CTRL_P1_MASK | TMK_SGM_CTRL_P2_MASK) == TMK_SGM_CTRL_MASK,
+              "SGM_CTRL fields");
+static_assert(((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P1_MASK) >> TMK_SGM_CTRL_P1_SHIFT) == 2u &&
+                  ((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P2_MASK) >> TMK_SGM_CTRL_P2_SHIFT) == 8u &&
+                  (TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_MODE) == 0u,
+              "SGM_CTRL reset penalties and mode");
 
 int main() { return 0; }

@@ -243,6 +243,7 @@ module tb_regs;
     map.push_back('{12'h084, 32'h0000_0101, 32'h0000_7F01});
     map.push_back('{12'h088, 32'h0000_0003, 32'h0000_0003});
     map.push_back('{12'h08C, 32'd0, 32'h0000_0007});
+    map.push_back('{12'h090, 32'h0008_0200, 32'h007F_7F01});
     map.push_back('{12'h100, 32'h0000_0D0E, 32'h0000_0F0F});
     map.push_back('{12'h104, 32'h0000_0D02, 32'h0000_0F0F});
     map.push_back('{12'h108, 32'h0000_000D, 32'h0000_0F0F});
@@ -265,7 +266,7 @@ module tb_regs;
     logic [31:0] data;
     logic [11:0] unmapped[$] = '{
         12'h01C,
-        12'h090,
+        12'h094,
         12'h0FC,
         12'h160,
         12'h1FC,
@@ -280,7 +281,7 @@ module tb_regs;
         12'h103
     };
 
-    check_reg(12'h000, 32'h544D_4B10);
+    check_reg(12'h000, 32'h544D_4B11);
     check_reg(12'h004, 32'h0);
     check_reg(12'h008, 32'h8);
     check_reg(12'h00C, 32'h0);
@@ -290,6 +291,9 @@ module tb_regs;
     foreach (map[index]) begin
       check_reg(map[index].address, map[index].value);
     end
+    expect_equal("shadow mode after reset", 32'(cfg.sgm_enable), 0);
+    expect_equal("shadow P1 after reset", 32'(cfg.sgm_p1), 2);
+    expect_equal("shadow P2 after reset", 32'(cfg.sgm_p2), 8);
     for (int word = 0; word < 9; word++) begin
       check_reg(12'(12'h200 + 4 * word), 32'h0);
       check_reg(12'(12'h240 + 4 * word), 32'h0);
@@ -318,7 +322,7 @@ module tb_regs;
     write_reg(12'h008, 32'hFFFF_FFFF);
     write_reg(12'h018, 32'h1234);
     write_reg(12'h204, 32'hFFFF_FFFF);
-    check_reg(12'h000, 32'h544D_4B10);
+    check_reg(12'h000, 32'h544D_4B11);
     check_reg(12'h008, 32'h8);
     check_reg(12'h018, 32'h0);
     check_reg(12'h204, 32'h0);
@@ -373,6 +377,7 @@ module tb_regs;
     write_reg(12'h084, 32'h0000_0A00);
     write_reg(12'h088, 32'h2);
     write_reg(12'h08C, 32'h5);
+    write_reg(12'h090, 32'hFFB5_9401);
     write_reg(12'h100, 32'h0000_0303);
     write_reg(12'h104, 32'h0000_0D0D);
     write_reg(12'h108, 32'h0000_0F01);
@@ -416,6 +421,9 @@ module tb_regs;
     expected.median_enable = 1'b0;
     expected.refine_enable = 1'b1;
     expected.conf_gain = 3'd5;
+    expected.sgm_enable = 1'b1;
+    expected.sgm_p1 = 7'd20;
+    expected.sgm_p2 = 7'd53;
 
     write_reg(12'h010, 32'h1);
     write_reg(12'h004, 32'h1);
@@ -497,17 +505,24 @@ module tb_regs;
     expect_start("frame 1", pulses);
     check_reg(12'h018, 32'h2);
     write_reg(12'h028, 32'd64);
+    write_reg(12'h090, 32'h0005_0301);
     write_reg(12'h004, 32'h1);
     check_reg(12'h008, 32'h5);
     write_reg(12'h004, 32'h1);
     check_reg(12'h00C, 32'h4);
     expect_equal("shadow ndisp of frame 1", 32'(cfg.ndisp), 128);
+    expect_equal("shadow mode of frame 1", 32'(cfg.sgm_enable), 0);
+    expect_equal("shadow P1 of frame 1", 32'(cfg.sgm_p1), 2);
+    expect_equal("shadow P2 of frame 1", 32'(cfg.sgm_p2), 8);
 
     // Frame 1 ends, the pending start launches as frame 2
     pulses = start_pulses;
     pulse_done();
     expect_start("frame 2", pulses);
     expect_equal("shadow ndisp of frame 2", 32'(cfg.ndisp), 64);
+    expect_equal("shadow mode of frame 2", 32'(cfg.sgm_enable), 1);
+    expect_equal("shadow P1 of frame 2", 32'(cfg.sgm_p1), 3);
+    expect_equal("shadow P2 of frame 2", 32'(cfg.sgm_p2), 5);
     check_reg(12'h018, 32'h3);
     check_record(1, 1, 0, 0);
     check_reg(12'h014, 32'h2);
@@ -542,6 +557,7 @@ module tb_regs;
     check_reg(12'h00C, 32'h5);
     ack_all();
     write_reg(12'h028, 32'd128);
+    write_reg(12'h090, 32'h0008_0200);
   endtask
 
   // AXI errors, software abort and the cases where requests meet
@@ -895,7 +911,7 @@ module tb_regs;
 
     // Reset during an access phase: the read completes after the reset
     fork
-      check_reg(12'h000, 32'h544D_4B10);
+      check_reg(12'h000, 32'h544D_4B11);
       begin
         @(posedge clk);
         @(posedge clk);
