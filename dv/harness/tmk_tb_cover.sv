@@ -186,6 +186,96 @@ module tmk_tb_cover
     mid_frame_resets_before = mid_frame_resets;
   endfunction
 
+  // SGM mode, read from the signals of u_sgm and its path modules. A frame
+  // counts in its mode when its last group leaves the unit. The queue bins are
+  // taken when a queue becomes full, one bit per upper path.
+  localparam int unsigned FrameEndNone = 0;
+  localparam int unsigned FrameEndAsw = 1;
+  localparam int unsigned FrameEndSgm = 2;
+
+  logic sgm_mode;
+  logic sgm_take;
+  tmk_sgm_group_t sgm_group;
+  logic sgm_frame_end;
+  logic [1:0] frame_end_mode;
+  logic sgm_pixel_first;
+  logic column_first;
+  logic column_last;
+  logic row_first;
+  logic last_taken_q;
+  logic back_to_back;
+  logic [SgmPaths-1:1] prefetch_full;
+  logic [SgmPaths-1:1] write_full;
+  logic [SgmPaths-1:1] prefetch_full_q;
+  logic [SgmPaths-1:1] write_full_q;
+  logic [SgmPaths-1:1] prefetch_filled;
+  logic [SgmPaths-1:1] write_filled;
+
+  assign sgm_mode = tmk_tb.u_top.u_sgm.sgm_mode;
+  assign sgm_take = tmk_tb.u_top.u_sgm.take;
+  assign sgm_group = tmk_tb.u_top.u_sgm.in_q;
+  assign sgm_frame_end = tmk_tb.u_top.u_sgm.group_valid_o && tmk_tb.u_top.u_sgm.group_ready_i &&
+      tmk_tb.u_top.u_sgm.group_o.frame_last;
+  assign frame_end_mode = !sgm_frame_end ? 2'(FrameEndNone) :
+      sgm_mode ? 2'(FrameEndSgm) : 2'(FrameEndAsw);
+
+  assign sgm_pixel_first = sgm_take && sgm_group.group == '0;
+  assign column_first = sgm_pixel_first && sgm_group.x == '0;
+  assign column_last = sgm_pixel_first && sgm_group.x == tmk_tb.u_top.u_sgm.cfg_i.width - 1'b1;
+  assign row_first = sgm_pixel_first && sgm_group.y == '0;
+  assign back_to_back = sgm_pixel_first && sgm_group.x != '0 && last_taken_q;
+
+  assign prefetch_full[1] = int'(tmk_tb.u_top.u_sgm.gen_path[1].u_path.prefetch_count) ==
+      tmk_tb.u_top.u_sgm.gen_path[1].u_path.PrefetchDepth;
+  assign prefetch_full[2] = int'(tmk_tb.u_top.u_sgm.gen_path[2].u_path.prefetch_count) ==
+      tmk_tb.u_top.u_sgm.gen_path[2].u_path.PrefetchDepth;
+  assign prefetch_full[3] = int'(tmk_tb.u_top.u_sgm.gen_path[3].u_path.prefetch_count) ==
+      tmk_tb.u_top.u_sgm.gen_path[3].u_path.PrefetchDepth;
+  assign write_full[1] = tmk_tb.u_top.u_sgm.gen_path[1].u_path.write_full;
+  assign write_full[2] = tmk_tb.u_top.u_sgm.gen_path[2].u_path.write_full;
+  assign write_full[3] = tmk_tb.u_top.u_sgm.gen_path[3].u_path.write_full;
+  assign prefetch_filled = prefetch_full & ~prefetch_full_q;
+  assign write_filled = write_full & ~write_full_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_taken_q    <= 1'b0;
+      prefetch_full_q <= '0;
+      write_full_q    <= '0;
+    end else begin
+      last_taken_q    <= sgm_take && sgm_group.group_last;
+      prefetch_full_q <= prefetch_full;
+      write_full_q    <= write_full;
+    end
+  end
+
+  covergroup sgm_cover;
+    frame_mode: coverpoint frame_end_mode {bins asw = {FrameEndAsw}; bins sgm = {FrameEndSgm};}
+    start_column_first: coverpoint column_first {bins seen = {1};}
+    start_column_last: coverpoint column_last {bins seen = {1};}
+    start_row_first: coverpoint row_first {bins seen = {1};}
+    left_back_to_back: coverpoint back_to_back {bins seen = {1};}
+    prefetch_queue_full: coverpoint prefetch_filled {
+      wildcard bins path1 = {3'b??1};
+      wildcard bins path2 = {3'b?1?};
+      wildcard bins path3 = {3'b1??};
+    }
+    write_queue_full: coverpoint write_filled {
+      wildcard bins path1 = {3'b??1};
+      wildcard bins path2 = {3'b?1?};
+      wildcard bins path3 = {3'b1??};
+    }
+  endgroup
+
+  sgm_cover sgm = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (sgm_frame_end || sgm_pixel_first || prefetch_filled != '0 ||
+                   write_filled != '0)) begin
+      sgm.sample();
+    end
+  end
+
 endmodule
 
 bind tmk_tb tmk_tb_cover u_cover (
