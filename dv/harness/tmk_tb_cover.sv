@@ -215,7 +215,7 @@ module tmk_tb_cover
   assign sgm_take = tmk_tb.u_top.u_sgm.take;
   assign sgm_group = tmk_tb.u_top.u_sgm.in_q;
   assign sgm_frame_end = tmk_tb.u_top.u_sgm.group_valid_o && tmk_tb.u_top.u_sgm.group_ready_i &&
-      tmk_tb.u_top.u_sgm.group_o.frame_last;
+      tmk_tb.u_top.u_sgm.group_o.frame_last && tmk_tb.u_top.u_sgm.group_o.group_last;
   assign frame_end_mode = !sgm_frame_end ? 2'(FrameEndNone) :
       sgm_mode ? 2'(FrameEndSgm) : 2'(FrameEndAsw);
 
