@@ -32,6 +32,7 @@ rtl/tmk_hagg_slot.sv
 rtl/tmk_hagg_out.sv
 rtl/tmk_hagg.sv
 rtl/tmk_sgm_left.sv
+rtl/tmk_sgm_prefetch.sv
 rtl/tmk_sgm_path.sv
 rtl/tmk_sgm.sv
 rtl/tmk_sel_best.sv
