@@ -19,7 +19,7 @@ module tb_sgm;
   import "DPI-C" function int tb_sgm_model_sum(input int index);
 
   // A frame fails on the watchdog after this many cycles a group, plus the base
-  localparam int unsigned WatchdogPerGroup = 40;
+  localparam int unsigned WatchdogPerGroup = 16;
   localparam int unsigned WatchdogBase = 20_000;
   // Cycles above one a group allowed at full rate over the rows after the first
   localparam int unsigned StartupCycles = 8;
@@ -116,6 +116,8 @@ module tb_sgm;
   int stop_after = -1;
   bit expect_open = 1'b0;
   int sent = 0;
+  // Size of the launched frame, apart from the next frame prepared in its last cycle
+  int frame_total = 0;
   int seen = 0;
   longint cycle = 0;
   longint launch_cycle = 0;
@@ -140,7 +142,9 @@ module tb_sgm;
   endfunction
 
   function automatic int pick_penalty();
-    case ($urandom_range(3, 0))
+    case ($urandom_range(
+        3, 0
+    ))
       0: return 0;
       1: return 127;
       default: return $urandom_range(127, 0);
@@ -303,9 +307,9 @@ module tb_sgm;
   // Input driver: valid and payload are held until taken, garbage when idle
   task automatic offer(int next, bit after_last);
     bit go;
-    go = driving && next < frame_groups.size() && (stop_after < 0 || next <= stop_after);
+    go = driving && next < frame_total && (stop_after < 0 || next <= stop_after);
     case (in_pace)
-      InRandom: go = go && $urandom_range(3, 0) != 0;
+      InRandom:   go = go && $urandom_range(3, 0) != 0;
       InPixelGap: go = go && !after_last;
       InBursty: begin
         if (in_run == 0) begin
@@ -369,23 +373,41 @@ module tb_sgm;
         out_run--;
         out_ready <= !out_stall_state;
       end
-      OutRare: out_ready <= $urandom_range(9, 0) == 0;
-      default: out_ready <= 1'b1;
+      OutRare:   out_ready <= $urandom_range(9, 0) == 0;
+      default:   out_ready <= 1'b1;
     endcase
   end
 
-  // Output check, every group in order
-  task automatic report_mismatch(tmk_hgroup_t got, tmk_hgroup_t want);
+  // Every failure counts, the first few of a frame are printed
+  function automatic bit report(string message);
     errors++;
     frame_mismatches++;
-    if (frame_mismatches > ReportLimit) return;
-    $display("MISMATCH %s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, seed %0d): pixel (%0d, %0d) group %0d",
-             frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, seed, want.x, want.y,
-             want.group);
+    if (frame_mismatches <= ReportLimit) $display("%s", message);
+    return frame_mismatches <= ReportLimit;
+  endfunction
+
+  // Output check, every group in order
+  task automatic report_mismatch(tmk_hgroup_t got, tmk_hgroup_t want);
+    if (!report(
+            $sformatf(
+                "MISMATCH %s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, seed %0d): pixel (%0d, %0d) group %0d",
+                frame_name,
+                width,
+                height,
+                ndisp,
+                sgm ? "SGM" : "ASW",
+                p1,
+                p2,
+                seed,
+                want.x,
+                want.y,
+                want.group)
+        ))
+      return;
     for (int l = 0; l < LaneCount; l++) begin
       if (got.hsum[l] !== want.hsum[l]) begin
-        $display("  lane %0d (d %0d) hsum: expected %0d, actual %0d", l, LaneCount * want.group + l,
-                 want.hsum[l], got.hsum[l]);
+        $display("  lane %0d (d %0d) hsum: expected %0d, actual %0d", l,
+                 LaneCount * want.group + l, want.hsum[l], got.hsum[l]);
       end
     end
     if (got.total_weight !== want.total_weight) begin
@@ -393,9 +415,9 @@ module tb_sgm;
     end
     if (got.group !== want.group || got.group_last !== want.group_last ||
         got.frame_last !== want.frame_last) begin
-      $display("  group %0d last %0b frame_last %0b: expected, actual group %0d last %0b frame_last %0b",
-               want.group, want.group_last, want.frame_last, got.group, got.group_last,
-               got.frame_last);
+      $display(
+          "  group %0d last %0b frame_last %0b: expected, actual group %0d last %0b frame_last %0b",
+          want.group, want.group_last, want.frame_last, got.group, got.group_last, got.frame_last);
     end
     if (got.x !== want.x || got.y !== want.y) begin
       $display("  position: expected (%0d, %0d), actual (%0d, %0d)", want.x, want.y, got.x, got.y);
@@ -409,16 +431,28 @@ module tb_sgm;
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
       if (!expect_open) begin
-        errors++;
-        $display("MISMATCH %s (seed %0d): group_valid_o outside a frame, pixel (%0d, %0d) group %0d",
-                 frame_name, seed, group_out.x, group_out.y, group_out.group);
+        void'(report(
+            $sformatf(
+                "MISMATCH %s (seed %0d): group_valid_o outside a frame, pixel (%0d, %0d) group %0d",
+                frame_name,
+                seed,
+                group_out.x,
+                group_out.y,
+                group_out.group)
+        ));
       end else if (out_ready) begin
         seen++;
         if (expect_groups.size() == 0) begin
-          errors++;
-          $display("MISMATCH %s (seed %0d): group beyond the %0d of the frame, pixel (%0d, %0d) group %0d",
-                   frame_name, seed, frame_groups.size(), group_out.x, group_out.y,
-                   group_out.group);
+          void'(report(
+              $sformatf(
+                  "MISMATCH %s (seed %0d): group beyond the %0d of the frame, pixel (%0d, %0d) group %0d",
+                  frame_name,
+                  seed,
+                  frame_groups.size(),
+                  group_out.x,
+                  group_out.y,
+                  group_out.group)
+          ));
         end else begin
           tmk_hgroup_t want;
           longint latency;
@@ -438,7 +472,9 @@ module tb_sgm;
   property output_held;
     @(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && !frame_abort |=>
-        (out_valid && $stable(group_out)) || frame_abort;
+        (out_valid && $stable(
+        group_out
+    )) || frame_abort;
   endproperty
 
   property quiet_in_reset;
@@ -447,7 +483,9 @@ module tb_sgm;
 
   property input_held;
     @(posedge clk) disable iff (!rst_n)
-      group_valid && !group_ready && !frame_abort |=> group_valid && $stable(group_in);
+      group_valid && !group_ready && !frame_abort |=> group_valid && $stable(
+        group_in
+    );
   endproperty
 
   property start_alone;
@@ -456,15 +494,20 @@ module tb_sgm;
 
   assert property (output_held)
   else begin
-    errors++;
-    $display("ASSERT %s (seed %0d): group_o or group_valid_o changed while stalled", frame_name,
-             seed);
+    void'(report(
+        $sformatf(
+            "ASSERT %s (seed %0d): group_o or group_valid_o changed while stalled",
+            frame_name,
+            seed)
+    ));
   end
 
   assert property (quiet_in_reset)
   else begin
-    errors++;
-    $display("ASSERT %s (seed %0d): group_valid_o or group_ready_o high in reset", frame_name, seed);
+    void'(report(
+        $sformatf(
+            "ASSERT %s (seed %0d): group_valid_o or group_ready_o high in reset", frame_name, seed)
+    ));
   end
 
   // Checks of the driver itself
@@ -481,17 +524,20 @@ module tb_sgm;
     #3;
     if (!rst_n) begin
       if (out_valid || group_ready) begin
-        errors++;
-        $display("ASSERT %s (seed %0d): output valid or ready high in reset, mid-cycle", frame_name,
-                 seed);
+        void'(report(
+            $sformatf(
+                "ASSERT %s (seed %0d): group_valid_o or group_ready_o high in reset, mid-cycle",
+                frame_name,
+                seed)
+        ));
       end
     end else if (group_valid) begin
       ready_before = group_ready;
       valid_probe  = 1'b1;
       #1;
       if (group_ready !== ready_before) begin
-        errors++;
-        $display("ASSERT %s (seed %0d): group_ready_o follows group_valid_i", frame_name, seed);
+        void'(report($sformatf("ASSERT %s (seed %0d): group_ready_o follows group_valid_i",
+                               frame_name, seed)));
       end
       valid_probe = 1'b0;
     end
@@ -505,9 +551,10 @@ module tb_sgm;
     seen = 0;
     frame_mismatches = 0;
     take_cycles.delete();
-    latency_min = 64'sh7fff_ffff_ffff_ffff;
-    latency_max = 0;
+    latency_min  = 64'sh7fff_ffff_ffff_ffff;
+    latency_max  = 0;
     launch_cycle = cycle;
+    frame_total <= frame_groups.size();
     cfg <= frame_cfg();
     frame_start <= 1'b1;
     driving <= 1'b1;
@@ -520,9 +567,10 @@ module tb_sgm;
     while (sent != frame_groups.size() || expect_groups.size() != 0) begin
       @(posedge clk);
       if (cycle - launch_cycle > limit) begin
-        $display("WATCHDOG %s (seed %0d): %0d of %0d groups taken, %0d outputs missing after %0d cycles",
-                 frame_name, seed, sent, frame_groups.size(), expect_groups.size(),
-                 cycle - launch_cycle);
+        $display(
+            "WATCHDOG %s (seed %0d): %0d of %0d groups taken, %0d outputs missing after %0d cycles",
+            frame_name, seed, sent, frame_groups.size(), expect_groups.size(),
+            cycle - launch_cycle);
         $fatal(1, "tb_sgm: FAIL");
       end
     end
@@ -536,9 +584,12 @@ module tb_sgm;
       repeat (IdleCycles) begin
         @(posedge clk);
         if (out_valid) begin
-          errors++;
-          $display("MISMATCH %s (seed %0d): group_valid_o after the last group of the frame",
-                   frame_name, seed);
+          void'(report(
+              $sformatf(
+                  "MISMATCH %s (seed %0d): group_valid_o after the last group of the frame",
+                  frame_name,
+                  seed)
+          ));
         end
       end
     end
@@ -548,19 +599,21 @@ module tb_sgm;
                total);
     end
     if (frame_mismatches > ReportLimit) begin
-      $display("%s: %0d mismatching groups in all", frame_name, frame_mismatches);
+      $display("%s: %0d failures in all", frame_name, frame_mismatches);
     end
 
     // Full rate: one group a cycle over the rows after the first
     if (measure) begin
       longint steady_groups;
       longint span;
-      steady_groups = longint'(height - 1) * width * groups_per_pixel;
+      steady_groups = longint'(height) * longint'(width) * longint'(groups_per_pixel) -
+          longint'(width) * longint'(groups_per_pixel);
       span = steady_last - steady_first + 1;
-      if (steady_first < 0 || steady_last < 0 || span > steady_groups + StartupCycles) begin
+      if (steady_first < 0 || steady_last < 0 || span > steady_groups + longint'(StartupCycles)) begin
         errors++;
         $display("RATE %s (seed %0d): %0d groups of rows 1 to %0d taken in %0d cycles, limit %0d",
-                 frame_name, seed, steady_groups, height - 1, span, steady_groups + StartupCycles);
+                 frame_name, seed, steady_groups, height - 1, span,
+                 steady_groups + longint'(StartupCycles));
       end else begin
         $display("%s: %0d groups of rows 1 to %0d taken in %0d cycles", frame_name, steady_groups,
                  height - 1, span);
@@ -570,20 +623,21 @@ module tb_sgm;
     // ASW mode passes through at a fixed latency while the output is always ready
     if (!sgm && out_pace == OutFull && latency_min != latency_max) begin
       errors++;
-      $display("LATENCY %s (seed %0d): ASW latency varies from %0d to %0d cycles", frame_name, seed,
-               latency_min, latency_max);
+      $display("LATENCY %s (seed %0d): ASW latency varies from %0d to %0d cycles", frame_name,
+               seed, latency_min, latency_max);
     end
     frames_run++;
-    $display("%s: %0dx%0d ndisp %0d %s P1 %0d P2 %0d, %0d groups in %0d cycles, latency %0d to %0d, %0d input stalls",
-             frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, total,
-             cycle - launch_cycle, latency_min, latency_max, input_stalls);
+    $display(
+        "%s: %0dx%0d ndisp %0d %s P1 %0d P2 %0d, %0d groups in %0d cycles, latency %0d to %0d, %0d input stalls",
+        frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, total, cycle - launch_cycle,
+        latency_min, latency_max, input_stalls);
   endtask
 
   // One frame from launch to its last output. Without idle_after the next frame
   // launches in the cycle after this one's last output.
   task automatic run_frame(string name, int w, int h, int d, bit sgm_mode, int penalty1,
-                           int penalty2, cost_e costs, in_pace_e inp, out_pace_e outp,
-                           bit measure, bit idle_after);
+                           int penalty2, cost_e costs, in_pace_e inp, out_pace_e outp, bit measure,
+                           bit idle_after);
     prepare_frame(name, w, h, d, sgm_mode, penalty1, penalty2, costs);
     begin_frame(inp, outp);
     @(posedge clk);
@@ -621,8 +675,8 @@ module tb_sgm;
     frame_abort <= 1'b1;
     driving <= 1'b0;
     @(posedge clk);
-    frame_abort  <= 1'b0;
-    expect_open  <= 1'b0;
+    frame_abort <= 1'b0;
+    expect_open <= 1'b0;
     stop_after = -1;
     repeat (gap) @(posedge clk);
     expect_groups.delete();
@@ -661,6 +715,7 @@ module tb_sgm;
 
   initial begin
     int p;
+    frame_name = "initial_reset";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     cfg = '0;
@@ -677,23 +732,22 @@ module tb_sgm;
     // Full rate at 128 levels, the widest frame once
     run_frame("sgm_full_rate_1280", 1280, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InFull, OutFull, 1'b1, 1'b1);
-    run_frame("sgm_full_rate_256", 256, 4, 128, 1'b1, $urandom_range(40, 1), $urandom_range(
-              127, 41), CostValley, InFull, OutFull, 1'b1, 1'b1);
-    run_frame("asw_full_rate_256", 256, 3, 128, 1'b0, 0, 0, CostMixed, InFull, OutFull, 1'b1,
-              1'b1);
+    run_frame("sgm_full_rate_256", 256, 4, 128, 1'b1, $urandom_range(40, 1), $urandom_range(127, 41
+              ), CostValley, InFull, OutFull, 1'b1, 1'b1);
+    run_frame("asw_full_rate_256", 256, 3, 128, 1'b0, 0, 0, CostMixed, InFull, OutFull, 1'b1, 1'b1);
 
     // Every group count, random gaps and stalls
     for (int g = 1; g <= 8; g++) begin
       run_frame($sformatf("sgm_g%0d", g), LaneCount * $urandom_range(10, 1), $urandom_range(5, 2),
-                LaneCount * g, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InRandom,
-                OutRandom, 1'b0, 1'b1);
+                LaneCount * g, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InRandom, OutRandom,
+                1'b0, 1'b1);
     end
 
     // Penalties at their limits, P1 above P2
-    run_frame("sgm_p0_p0", 48, 3, LaneCount * $urandom_range(8, 1), 1'b1, 0, 0, CostMixed,
+    run_frame("sgm_p0_p0", 48, 3, LaneCount * $urandom_range(8, 1), 1'b1, 0, 0, CostMixed, InRandom,
+              OutRandom, 1'b0, 1'b1);
+    run_frame("sgm_p127_p127", 32, 4, LaneCount * $urandom_range(8, 1), 1'b1, 127, 127, CostMixed,
               InRandom, OutRandom, 1'b0, 1'b1);
-    run_frame("sgm_p127_p127", 32, 4, LaneCount * $urandom_range(8, 1), 1'b1, 127, 127,
-              CostMixed, InRandom, OutRandom, 1'b0, 1'b1);
     run_frame("sgm_p127_p0", 64, 3, LaneCount * $urandom_range(8, 1), 1'b1, 127, 0, CostMixed,
               InFull, OutRandom, 1'b0, 1'b1);
     run_frame("sgm_p0_p127", 48, 3, LaneCount * $urandom_range(8, 1), 1'b1, 0, 127, CostValley,
@@ -740,8 +794,8 @@ module tb_sgm;
     // Aborts between two groups of one pixel, each followed by a clean frame
     run_abort("abort_idle_input", 128, 3, 128, 1'b1, 1'b1, InRandom, OutRandom, $urandom_range(
               IdleCycles, 2));
-    run_frame("after_abort_idle_input", 64, 3, 96, 1'b1, pick_penalty(), pick_penalty(),
-              CostMixed, InFull, OutRandom, 1'b0, 1'b1);
+    run_frame("after_abort_idle_input", 64, 3, 96, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+              InFull, OutRandom, 1'b0, 1'b1);
     run_abort("abort_busy", 96, 3, 128, 1'b1, 1'b0, InFull, OutRare, 1);
     run_frame("after_abort_busy", 48, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InFull, OutFull, 1'b0, 1'b1);
