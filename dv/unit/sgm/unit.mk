@@ -4,7 +4,9 @@ SGM_SOURCES := \
 	rtl/tmk_ram_sp.sv \
 	rtl/tmk_fifo.sv \
 	rtl/tmk_credit_fifo.sv \
+	rtl/tmk_skid.sv \
 	rtl/tmk_sgm_left.sv \
+	rtl/tmk_sgm_prefetch.sv \
 	rtl/tmk_sgm_path.sv \
 	rtl/tmk_sgm.sv \
 	dv/unit/sgm/tb_sgm.sv
