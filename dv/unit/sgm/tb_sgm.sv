@@ -33,6 +33,7 @@ module tb_sgm;
     InFull,
     InRandom,
     InPixelGap,
+    InPeriodic,
     InBursty
   } in_pace_e;
 
@@ -52,7 +53,8 @@ module tb_sgm;
     CostExtreme,
     CostSpike,
     CostValley,
-    CostMixed
+    CostMixed,
+    CostStripe
   } cost_e;
 
   // Clock and reset
@@ -129,10 +131,20 @@ module tb_sgm;
   int errors = 0;
   int frame_mismatches = 0;
   int frames_run = 0;
+  int gap_period = 1;
   bit in_gap_state = 1'b0;
   int in_run = 0;
   bit out_stall_state = 1'b0;
   int out_run = 0;
+
+  // Ranges of S reached by the expected values
+  int unsigned sums_checked = 0;
+  int unsigned sums_above_255 = 0;
+  int unsigned sums_above_511 = 0;
+  int unsigned sum_largest = 0;
+
+  // Disparity of the one zero cost of every pixel in a striped frame
+  int stripe_level;
 
   // Random payloads and configuration
   function automatic tmk_hgroup_t garbage_group();
@@ -224,6 +236,10 @@ module tb_sgm;
           cost[base+d] = 8'((level > CensusPointCount) ? CensusPointCount : level);
         end
       end
+      CostStripe: begin
+        for (int d = 0; d < ndisp; d++) cost[base+d] = 8'(CensusPointCount);
+        cost[base+stripe_level] = 8'd0;
+      end
       default: begin
         for (int d = 0; d < ndisp; d++) cost[base+d] = 8'($urandom_range(CensusPointCount, 0));
       end
@@ -246,6 +262,7 @@ module tb_sgm;
     cost = new[w * h * d];
 
     if (sgm) begin
+      stripe_level = $urandom_range(d - 1, 0);
       for (int p = 0; p < w * h; p++) begin
         cost_e pattern;
         pattern = costs;
@@ -294,7 +311,13 @@ module tb_sgm;
           if (sgm) begin
             want.total_weight = TotalWeightWidth'(SgmTotalWeight);
             for (int l = 0; l < LaneCount; l++) begin
-              want.hsum[l] = hsum_t'(tb_sgm_model_sum((y * w + x) * d + LaneCount * g + l));
+              int unsigned sum;
+              sum = tb_sgm_model_sum((y * w + x) * d + LaneCount * g + l);
+              want.hsum[l] = hsum_t'(sum);
+              sums_checked++;
+              if (sum > 255) sums_above_255++;
+              if (sum > 511) sums_above_511++;
+              if (sum > sum_largest) sum_largest = sum;
             end
           end
           frame_groups.push_back(item);
@@ -305,12 +328,13 @@ module tb_sgm;
   endtask
 
   // Input driver: valid and payload are held until taken, garbage when idle
-  task automatic offer(int next, bit after_last);
+  task automatic offer(int next, bit taken, bit after_last);
     bit go;
     go = driving && next < frame_total && (stop_after < 0 || next <= stop_after);
     case (in_pace)
       InRandom:   go = go && $urandom_range(3, 0) != 0;
       InPixelGap: go = go && !after_last;
+      InPeriodic: go = go && !(taken && next % gap_period == 0);
       InBursty: begin
         if (in_run == 0) begin
           in_gap_state = !in_gap_state;
@@ -341,7 +365,7 @@ module tb_sgm;
       input_stalls <= 0;
       steady_first <= -1;
       steady_last <= -1;
-      offer(0, 1'b0);
+      offer(0, 1'b0, 1'b0);
     end else if (!driving) begin
       group_valid <= 1'b0;
       group_in <= garbage_group();
@@ -357,7 +381,7 @@ module tb_sgm;
         end
         if (group_in.frame_last) steady_last <= cycle;
       end
-      if (!group_valid || taken) offer(sent + int'(taken), taken && group_in.group_last);
+      if (!group_valid || taken) offer(sent + int'(taken), taken, taken && group_in.group_last);
     end
   end
 
@@ -546,6 +570,7 @@ module tb_sgm;
   // Frame sequence
   task automatic begin_frame(in_pace_e inp, out_pace_e outp);
     in_pace = inp;
+    gap_period = $urandom_range(23, 1);
     out_pace = outp;
     stop_after = -1;
     seen = 0;
@@ -568,9 +593,10 @@ module tb_sgm;
       @(posedge clk);
       if (cycle - launch_cycle > limit) begin
         $display(
-            "WATCHDOG %s (seed %0d): %0d of %0d groups taken, %0d outputs missing after %0d cycles",
-            frame_name, seed, sent, frame_groups.size(), expect_groups.size(),
-            cycle - launch_cycle);
+            "WATCHDOG %s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, %s, %s, seed %0d): %0d of %0d groups taken, %0d outputs missing after %0d cycles, group_valid_i %0b group_ready_o %0b group_valid_o %0b",
+            frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, in_pace.name(),
+            out_pace.name(), seed, sent, frame_groups.size(), expect_groups.size(),
+            cycle - launch_cycle, group_valid, group_ready, out_valid);
         $fatal(1, "tb_sgm: FAIL");
       end
     end
@@ -579,8 +605,8 @@ module tb_sgm;
   task automatic finish_frame(bit measure, bit idle_after);
     int total;
     total = frame_groups.size();
-    driving <= 1'b0;
     if (idle_after) begin
+      driving <= 1'b0;
       repeat (IdleCycles) begin
         @(posedge clk);
         if (out_valid) begin
@@ -646,32 +672,37 @@ module tb_sgm;
     finish_frame(measure, idle_after);
   endtask
 
-  // Abort between two groups of one pixel. With hold_input the input stops after
-  // the chosen group, so the abort meets an idle input; otherwise the next group is
-  // offered in the abort cycle. gap is the number of idle cycles before the next launch.
-  task automatic run_abort(string name, int w, int h, int d, bit sgm_mode, bit hold_input,
-                           in_pace_e inp, out_pace_e outp, int gap);
+  // Abort between two groups of one pixel, at_pixel in raster order or at random
+  // below row 0 for -1. With hold_input the input stops after the chosen group, so
+  // the abort meets an idle input; otherwise the next group is offered in the abort
+  // cycle. gap is the number of idle cycles before the next launch.
+  task automatic run_abort(string name, int w, int h, int d, bit sgm_mode, int at_pixel,
+                           bit hold_input, in_pace_e inp, out_pace_e outp, int gap);
     int pixel;
     int target;
     prepare_frame(name, w, h, d, sgm_mode, pick_penalty(), pick_penalty(), CostMixed);
-    pixel  = w + $urandom_range(w * (h - 1) - 2, 1);
+    if (groups_per_pixel < (hold_input ? 2 : 3)) begin
+      $fatal(1, "tb_sgm: %s has too few groups a pixel for an abort inside one", name);
+    end
+    pixel  = (at_pixel < 0) ? w + $urandom_range(w * (h - 1) - 2, 1) : at_pixel;
     target = pixel * groups_per_pixel + $urandom_range(groups_per_pixel - 2, 0);
     begin_frame(inp, outp);
     if (hold_input) stop_after = target;
     @(posedge clk);
     frame_start <= 1'b0;
     if (hold_input) begin
-      while (sent <= target) @(posedge clk);
+      do @(posedge clk); while (sent <= target);
       repeat ($urandom_range(3, 0)) @(posedge clk);
     end else begin
-      while (sent < target || sent % groups_per_pixel == 0 ||
-             sent % groups_per_pixel == groups_per_pixel - 1) begin
+      do begin
         @(posedge clk);
-      end
+      end while (sent < target || sent % groups_per_pixel == 0 ||
+                 sent % groups_per_pixel == groups_per_pixel - 1);
     end
-    $display("%s: abort after %0d of %0d groups, pixel (%0d, %0d), %0d outputs, input valid %0b",
-             name, sent, frame_groups.size(), (sent / groups_per_pixel) % w,
-             (sent / groups_per_pixel) / w, seen, group_valid);
+    $display(
+        "%s: %0dx%0d ndisp %0d %s, abort after %0d of %0d groups, pixel (%0d, %0d), %0d outputs, input valid %0b",
+        name, w, h, d, sgm ? "SGM" : "ASW", sent, frame_groups.size(),
+        (sent / groups_per_pixel) % w, (sent / groups_per_pixel) / w, seen, group_valid);
     frame_abort <= 1'b1;
     driving <= 1'b0;
     @(posedge clk);
@@ -683,20 +714,23 @@ module tb_sgm;
     frames_run++;
   endtask
 
-  // Reset in mid-frame, asserted between clock edges. The next frame launches in
-  // the first cycle after the reset ends and its first group follows at once.
-  task automatic run_reset(string name, int w, int h, int d, bit sgm_mode, string next_name,
-                           int next_w, int next_h, int next_d, bit next_sgm);
+  // Reset in mid-frame, asserted between clock edges, after at_group groups or at
+  // random past the first third for -1. The next frame launches in the first cycle
+  // after the reset ends and its first group follows at once.
+  task automatic run_reset(string name, int w, int h, int d, bit sgm_mode, int at_group,
+                           out_pace_e outp, string next_name, int next_w, int next_h, int next_d,
+                           bit next_sgm, out_pace_e next_out, bit next_measure);
     int target;
     prepare_frame(name, w, h, d, sgm_mode, pick_penalty(), pick_penalty(), CostMixed);
-    target = $urandom_range(frame_groups.size() - 2 * d / LaneCount, frame_groups.size() / 3);
-    begin_frame(InRandom, OutRandom);
+    target = (at_group < 0) ? $urandom_range(frame_groups.size() - 2 * groups_per_pixel,
+                                             frame_groups.size() / 3) : at_group;
+    begin_frame(InRandom, outp);
     @(posedge clk);
     frame_start <= 1'b0;
-    while (sent < target) @(posedge clk);
+    do @(posedge clk); while (sent < target);
     #2;
-    $display("%s: reset after %0d of %0d groups, %0d outputs", name, sent, frame_groups.size(),
-             seen);
+    $display("%s: %0dx%0d ndisp %0d %s, reset after %0d of %0d groups, %0d outputs", name, w, h, d,
+             sgm ? "SGM" : "ASW", sent, frame_groups.size(), seen);
     rst_n <= 1'b0;
     driving <= 1'b0;
     expect_open <= 1'b0;
@@ -706,11 +740,20 @@ module tb_sgm;
     prepare_frame(next_name, next_w, next_h, next_d, next_sgm, pick_penalty(), pick_penalty(),
                   CostMixed);
     rst_n <= 1'b1;
-    begin_frame(InFull, OutRandom);
+    begin_frame(InFull, next_out);
     @(posedge clk);
     frame_start <= 1'b0;
     wait_frame();
-    finish_frame(1'b0, 1'b1);
+    finish_frame(next_measure, 1'b1);
+  endtask
+
+  // A frame of random shape, mode, penalties and pacing
+  task automatic run_random_frame(string name, bit idle_after);
+    int d;
+    d = LaneCount * $urandom_range(8, 1);
+    run_frame(name, LaneCount * $urandom_range(12, 1), $urandom_range(4, 2), d, $urandom_range(3, 0
+              ) != 0, pick_penalty(), pick_penalty(), CostMixed, in_pace_e'($urandom_range(
+              InBursty, InFull)), out_pace_e'($urandom_range(OutRare, OutFull)), 1'b0, idle_after);
   endtask
 
   initial begin
@@ -735,6 +778,8 @@ module tb_sgm;
     run_frame("sgm_full_rate_256", 256, 4, 128, 1'b1, $urandom_range(40, 1), $urandom_range(127, 41
               ), CostValley, InFull, OutFull, 1'b1, 1'b1);
     run_frame("asw_full_rate_256", 256, 3, 128, 1'b0, 0, 0, CostMixed, InFull, OutFull, 1'b1, 1'b1);
+    run_frame("sgm_gaps_1280", 1280, 2, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+              InRandom, OutRandom, 1'b0, 1'b1);
 
     // Every group count, random gaps and stalls
     for (int g = 1; g <= 8; g++) begin
@@ -743,7 +788,7 @@ module tb_sgm;
                 1'b0, 1'b1);
     end
 
-    // Penalties at their limits, P1 above P2
+    // Penalties at their limits, P1 above P2, and sums up to their bound
     run_frame("sgm_p0_p0", 48, 3, LaneCount * $urandom_range(8, 1), 1'b1, 0, 0, CostMixed, InRandom,
               OutRandom, 1'b0, 1'b1);
     run_frame("sgm_p127_p127", 32, 4, LaneCount * $urandom_range(8, 1), 1'b1, 127, 127, CostMixed,
@@ -755,14 +800,28 @@ module tb_sgm;
     p = $urandom_range(100, 0);
     run_frame("sgm_p1_above_p2", 64, 3, LaneCount * $urandom_range(8, 1), 1'b1, $urandom_range(
               127, p + 1), p, CostMixed, InRandom, OutRandom, 1'b0, 1'b1);
+    run_frame("sgm_large_sums", 64, 4, 128, 1'b1, 127, 127, CostSpike, InPeriodic, OutRandom, 1'b0,
+              1'b1);
+    run_frame("sgm_sum_bound", 32, 10, LaneCount * $urandom_range(8, 1), 1'b1, 127, 127, CostStripe,
+              InRandom, OutRandom, 1'b0, 1'b1);
 
-    // One idle input cycle after every pixel
+    // One idle input cycle after every pixel, or after every few groups
     run_frame("sgm_pixel_gap_g8", 128, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InPixelGap, OutFull, 1'b0, 1'b1);
     run_frame("sgm_pixel_gap_g1", 64, 4, 16, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InPixelGap, OutFull, 1'b0, 1'b1);
     run_frame("sgm_pixel_gap_g3", 80, 3, 48, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InPixelGap, OutRandom, 1'b0, 1'b1);
+    for (int g = 2; g <= 8; g += 2) begin
+      run_frame($sformatf("sgm_pixel_gap_g%0d", g), LaneCount * $urandom_range(8, 2), 3,
+                LaneCount * g, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InPixelGap,
+                g == 8 ? OutRandom : OutFull, 1'b0, 1'b1);
+    end
+    for (int k = 0; k < 3; k++) begin
+      run_frame($sformatf("sgm_periodic_gap_%0d", k), LaneCount * $urandom_range(8, 2), 3,
+                LaneCount * $urandom_range(8, 1), 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+                InPeriodic, OutFull, 1'b0, 1'b1);
+    end
 
     // Long output stalls and input bursts
     run_frame("sgm_stall_bursty", 192, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
@@ -781,7 +840,8 @@ module tb_sgm;
     run_frame("asw_g8", 96, 3, 128, 1'b0, pick_penalty(), pick_penalty(), CostMixed, InPixelGap,
               OutRandom, 1'b0, 1'b1);
 
-    // Mode changes, each frame launched in the cycle after the last output of the one before
+    // Mode and size changes, each frame launched in the cycle after the last output of
+    // the one before, the last at full rate
     run_frame("mode_asw_a", 64, 3, 64, 1'b0, pick_penalty(), pick_penalty(), CostMixed, InRandom,
               OutFull, 1'b0, 1'b0);
     run_frame("mode_sgm_b", 96, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InFull,
@@ -789,22 +849,55 @@ module tb_sgm;
     run_frame("mode_asw_c", 48, 2, 32, 1'b0, pick_penalty(), pick_penalty(), CostMixed, InFull,
               OutFull, 1'b0, 1'b0);
     run_frame("mode_sgm_d", 32, 4, 80, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InRandom,
-              OutRandom, 1'b0, 1'b1);
+              OutRandom, 1'b0, 1'b0);
+    run_frame("mode_sgm_e", 160, 3, 48, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InPeriodic,
+              OutBursty, 1'b0, 1'b0);
+    run_frame("mode_sgm_f", 16, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InRandom,
+              OutFull, 1'b0, 1'b0);
+    run_frame("mode_sgm_g", 144, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InFull,
+              OutFull, 1'b1, 1'b1);
 
     // Aborts between two groups of one pixel, each followed by a clean frame
-    run_abort("abort_idle_input", 128, 3, 128, 1'b1, 1'b1, InRandom, OutRandom, $urandom_range(
+    run_abort("abort_idle_input", 128, 3, 128, 1'b1, -1, 1'b1, InRandom, OutRandom, $urandom_range(
               IdleCycles, 2));
     run_frame("after_abort_idle_input", 64, 3, 96, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InFull, OutRandom, 1'b0, 1'b1);
-    run_abort("abort_busy", 96, 3, 128, 1'b1, 1'b0, InFull, OutRare, 1);
+    run_abort("abort_busy", 96, 3, 128, 1'b1, -1, 1'b0, InFull, OutRare, 1);
     run_frame("after_abort_busy", 48, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
-              InFull, OutFull, 1'b0, 1'b1);
-    run_abort("abort_asw", 64, 3, 64, 1'b0, 1'b0, InRandom, OutBursty, 2);
+              InFull, OutFull, 1'b1, 1'b1);
+    run_abort("abort_row0", 80, 3, 64, 1'b1, $urandom_range(78, 1), 1'b1, InFull, OutFull, 1);
+    run_frame("after_abort_row0", 80, 3, 64, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+              InRandom, OutRandom, 1'b0, 1'b1);
+    run_abort("abort_first_group", 64, 3, 32, 1'b1, 0, 1'b1, InFull, OutFull, 1);
+    run_frame("after_abort_first_group", 64, 3, 32, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+              InFull, OutRandom, 1'b0, 1'b1);
+    run_abort("abort_asw", 64, 3, 64, 1'b0, -1, 1'b0, InRandom, OutBursty, 2);
     run_frame("after_abort_asw", 64, 2, 32, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InRandom, OutRandom, 1'b0, 1'b1);
+    run_abort("abort_g2", 32, 3, 32, 1'b1, -1, 1'b1, InRandom, OutRandom, $urandom_range(6, 1));
+    run_frame("after_abort_g2", 128, 3, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
+              InFull, OutFull, 1'b1, 1'b1);
 
-    // Reset in mid-frame, then a clean frame
-    run_reset("reset_sgm", 128, 4, 128, 1'b1, "after_reset_sgm", 80, 3, 112, 1'b1);
+    // Resets in mid-frame, each followed by a clean frame
+    run_reset("reset_sgm", 128, 4, 128, 1'b1, -1, OutRandom, "after_reset_sgm", 80, 3, 112, 1'b1,
+              OutRandom, 1'b0);
+    run_reset("reset_sgm_row0", 96, 3, 64, 1'b1, $urandom_range(300, 4), OutRare,
+              "after_reset_sgm_row0", 128, 3, 128, 1'b1, OutFull, 1'b1);
+    run_reset("reset_asw", 64, 3, 96, 1'b0, -1, OutBursty, "after_reset_asw", 48, 3, 48, 1'b1,
+              OutRandom, 1'b0);
+
+    // Random shapes, some back to back
+    for (int k = 0; k < 12; k++) begin
+      run_random_frame($sformatf("random_%0d", k), $urandom_range(1, 0) == 1 || k == 11);
+    end
+
+    $display("sums: %0d checked, %0d above 255, %0d above 511, largest %0d", sums_checked,
+             sums_above_255, sums_above_511, sum_largest);
+    if (sums_above_255 == 0 || sums_above_511 == 0 || sum_largest != SgmSumBound) begin
+      errors++;
+      $display("COVER expected sums miss the range above 255, above 511 or the bound %0d",
+               SgmSumBound);
+    end
 
     if (errors != 0) begin
       $display("tb_sgm: FAIL, %0d errors in %0d frames, seed %0d", errors, frames_run, seed);
