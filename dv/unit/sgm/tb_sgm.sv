@@ -23,7 +23,7 @@ module tb_sgm;
   localparam int unsigned WatchdogBase = 20_000;
   // Cycles above one a group allowed at full rate over the rows after the first
   localparam int unsigned StartupCycles = 8;
-  // Mismatches printed in full for each frame
+  // Failures printed in full for each frame
   localparam int unsigned ReportLimit = 8;
   // Cycles checked for stray outputs after a frame and after an abort
   localparam int unsigned IdleCycles = 24;
@@ -132,6 +132,8 @@ module tb_sgm;
   int frame_mismatches = 0;
   int frames_run = 0;
   int gap_period = 1;
+  // Gap period of the next frame, random when 0
+  int next_gap_period = 0;
   bit in_gap_state = 1'b0;
   int in_run = 0;
   bit out_stall_state = 1'b0;
@@ -570,7 +572,8 @@ module tb_sgm;
   // Frame sequence
   task automatic begin_frame(in_pace_e inp, out_pace_e outp);
     in_pace = inp;
-    gap_period = $urandom_range(23, 1);
+    gap_period = (next_gap_period > 0) ? next_gap_period : $urandom_range(23, 1);
+    next_gap_period = 0;
     out_pace = outp;
     stop_after = -1;
     seen = 0;
@@ -605,6 +608,7 @@ module tb_sgm;
   task automatic finish_frame(bit measure, bit idle_after);
     int total;
     total = frame_groups.size();
+    // A frame launched back to back keeps the driver on
     if (idle_after) begin
       driving <= 1'b0;
       repeat (IdleCycles) begin
@@ -644,6 +648,13 @@ module tb_sgm;
         $display("%s: %0d groups of rows 1 to %0d taken in %0d cycles", frame_name, steady_groups,
                  height - 1, span);
       end
+    end
+
+    // Rate below eight groups, reported only
+    if (!measure && in_pace == InFull && out_pace == OutFull && steady_first >= 0 &&
+        steady_last >= 0) begin
+      $display("%s: rows 1 to %0d at %0d groups a pixel took %0d cycles for %0d pixels", frame_name,
+               height - 1, groups_per_pixel, steady_last - steady_first + 1, (height - 1) * width);
     end
 
     // ASW mode passes through at a fixed latency while the output is always ready
@@ -780,6 +791,14 @@ module tb_sgm;
     run_frame("asw_full_rate_256", 256, 3, 128, 1'b0, 0, 0, CostMixed, InFull, OutFull, 1'b1, 1'b1);
     run_frame("sgm_gaps_1280", 1280, 2, 128, 1'b1, pick_penalty(), pick_penalty(), CostMixed,
               InRandom, OutRandom, 1'b0, 1'b1);
+    run_frame("sgm_narrow_1280", 1280, 2, LaneCount * $urandom_range(7, 1), 1'b1, pick_penalty(),
+              pick_penalty(), CostMixed, InPeriodic, OutRandom, 1'b0, 1'b1);
+
+    // Full rate below eight groups, where the unit may hold groups off
+    for (int g = 1; g <= 7; g++) begin
+      run_frame($sformatf("sgm_rate_g%0d", g), 64, 3, LaneCount * g, 1'b1, pick_penalty(),
+                pick_penalty(), CostMixed, InFull, OutFull, 1'b0, 1'b1);
+    end
 
     // Every group count, random gaps and stalls
     for (int g = 1; g <= 8; g++) begin
@@ -817,7 +836,8 @@ module tb_sgm;
                 LaneCount * g, 1'b1, pick_penalty(), pick_penalty(), CostMixed, InPixelGap,
                 g == 8 ? OutRandom : OutFull, 1'b0, 1'b1);
     end
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 1; k <= 4; k++) begin
+      next_gap_period = (k == 4) ? 0 : k;
       run_frame($sformatf("sgm_periodic_gap_%0d", k), LaneCount * $urandom_range(8, 2), 3,
                 LaneCount * $urandom_range(8, 1), 1'b1, pick_penalty(), pick_penalty(), CostMixed,
                 InPeriodic, OutFull, 1'b0, 1'b1);
