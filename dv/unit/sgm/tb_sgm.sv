@@ -404,6 +404,21 @@ module tb_sgm;
     endcase
   end
 
+  // Name, shape, mode, penalties and seed of the frame under test
+  function automatic string frame_label();
+    return $sformatf(
+        "%s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, seed %0d)",
+        frame_name,
+        width,
+        height,
+        ndisp,
+        sgm ? "SGM" : "ASW",
+        p1,
+        p2,
+        seed
+    );
+  endfunction
+
   // Every failure counts, the first few of a frame are printed
   function automatic bit report(string message);
     errors++;
@@ -416,15 +431,8 @@ module tb_sgm;
   task automatic report_mismatch(tmk_hgroup_t got, tmk_hgroup_t want);
     if (!report(
             $sformatf(
-                "MISMATCH %s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, seed %0d): pixel (%0d, %0d) group %0d",
-                frame_name,
-                width,
-                height,
-                ndisp,
-                sgm ? "SGM" : "ASW",
-                p1,
-                p2,
-                seed,
+                "MISMATCH %s: pixel (%0d, %0d) group %0d",
+                frame_label(),
                 want.x,
                 want.y,
                 want.group)
@@ -459,9 +467,8 @@ module tb_sgm;
       if (!expect_open) begin
         void'(report(
             $sformatf(
-                "MISMATCH %s (seed %0d): group_valid_o outside a frame, pixel (%0d, %0d) group %0d",
-                frame_name,
-                seed,
+                "MISMATCH %s: group_valid_o outside a frame, pixel (%0d, %0d) group %0d",
+                frame_label(),
                 group_out.x,
                 group_out.y,
                 group_out.group)
@@ -471,9 +478,8 @@ module tb_sgm;
         if (expect_groups.size() == 0) begin
           void'(report(
               $sformatf(
-                  "MISMATCH %s (seed %0d): group beyond the %0d of the frame, pixel (%0d, %0d) group %0d",
-                  frame_name,
-                  seed,
+                  "MISMATCH %s: group beyond the %0d of the frame, pixel (%0d, %0d) group %0d",
+                  frame_label(),
                   frame_groups.size(),
                   group_out.x,
                   group_out.y,
@@ -521,19 +527,13 @@ module tb_sgm;
   assert property (output_held)
   else begin
     void'(report(
-        $sformatf(
-            "ASSERT %s (seed %0d): group_o or group_valid_o changed while stalled",
-            frame_name,
-            seed)
-    ));
+          $sformatf("ASSERT %s: group_o or group_valid_o changed while stalled", frame_label())));
   end
 
   assert property (quiet_in_reset)
   else begin
     void'(report(
-        $sformatf(
-            "ASSERT %s (seed %0d): group_valid_o or group_ready_o high in reset", frame_name, seed)
-    ));
+          $sformatf("ASSERT %s: group_valid_o or group_ready_o high in reset", frame_label())));
   end
 
   // Checks of the driver itself
@@ -552,9 +552,7 @@ module tb_sgm;
       if (out_valid || group_ready) begin
         void'(report(
             $sformatf(
-                "ASSERT %s (seed %0d): group_valid_o or group_ready_o high in reset, mid-cycle",
-                frame_name,
-                seed)
+                "ASSERT %s: group_valid_o or group_ready_o high in reset, mid-cycle", frame_label())
         ));
       end
     end else if (group_valid) begin
@@ -562,8 +560,7 @@ module tb_sgm;
       valid_probe  = 1'b1;
       #1;
       if (group_ready !== ready_before) begin
-        void'(report($sformatf("ASSERT %s (seed %0d): group_ready_o follows group_valid_i",
-                               frame_name, seed)));
+        void'(report($sformatf("ASSERT %s: group_ready_o follows group_valid_i", frame_label())));
       end
       valid_probe = 1'b0;
     end
@@ -596,10 +593,11 @@ module tb_sgm;
       @(posedge clk);
       if (cycle - launch_cycle > limit) begin
         $display(
-            "WATCHDOG %s (%0dx%0d, ndisp %0d, %s, P1 %0d, P2 %0d, %s, %s, seed %0d): %0d of %0d groups taken, %0d outputs missing after %0d cycles, group_valid_i %0b group_ready_o %0b group_valid_o %0b",
-            frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, in_pace.name(),
-            out_pace.name(), seed, sent, frame_groups.size(), expect_groups.size(),
-            cycle - launch_cycle, group_valid, group_ready, out_valid);
+            "WATCHDOG %s, %s, %s: %0d of %0d groups taken, %0d outputs missing after %0d cycles",
+            frame_label(), in_pace.name(), out_pace.name(), sent, frame_groups.size(),
+            expect_groups.size(), cycle - launch_cycle);
+        $display("  group_valid_i %0b group_ready_o %0b group_valid_o %0b group_ready_i %0b",
+                 group_valid, group_ready, out_valid, out_ready);
         $fatal(1, "tb_sgm: FAIL");
       end
     end
@@ -616,17 +614,14 @@ module tb_sgm;
         if (out_valid) begin
           void'(report(
               $sformatf(
-                  "MISMATCH %s (seed %0d): group_valid_o after the last group of the frame",
-                  frame_name,
-                  seed)
+                  "MISMATCH %s: group_valid_o after the last group of the frame", frame_label())
           ));
         end
       end
     end
     if (seen != total) begin
       errors++;
-      $display("MISMATCH %s (seed %0d): %0d output groups, expected %0d", frame_name, seed, seen,
-               total);
+      $display("MISMATCH %s: %0d output groups, expected %0d", frame_label(), seen, total);
     end
     if (frame_mismatches > ReportLimit) begin
       $display("%s: %0d failures in all", frame_name, frame_mismatches);
@@ -639,10 +634,11 @@ module tb_sgm;
       steady_groups = longint'(height) * longint'(width) * longint'(groups_per_pixel) -
           longint'(width) * longint'(groups_per_pixel);
       span = steady_last - steady_first + 1;
-      if (steady_first < 0 || steady_last < 0 || span > steady_groups + longint'(StartupCycles)) begin
+      if (steady_first < 0 || steady_last < 0 ||
+          span > steady_groups + longint'(StartupCycles)) begin
         errors++;
-        $display("RATE %s (seed %0d): %0d groups of rows 1 to %0d taken in %0d cycles, limit %0d",
-                 frame_name, seed, steady_groups, height - 1, span,
+        $display("RATE %s: %0d groups of rows 1 to %0d taken in %0d cycles, limit %0d",
+                 frame_label(), steady_groups, height - 1, span,
                  steady_groups + longint'(StartupCycles));
       end else begin
         $display("%s: %0d groups of rows 1 to %0d taken in %0d cycles", frame_name, steady_groups,
@@ -660,14 +656,12 @@ module tb_sgm;
     // ASW mode passes through at a fixed latency while the output is always ready
     if (!sgm && out_pace == OutFull && latency_min != latency_max) begin
       errors++;
-      $display("LATENCY %s (seed %0d): ASW latency varies from %0d to %0d cycles", frame_name,
-               seed, latency_min, latency_max);
+      $display("LATENCY %s: ASW latency varies from %0d to %0d cycles", frame_label(), latency_min,
+               latency_max);
     end
     frames_run++;
-    $display(
-        "%s: %0dx%0d ndisp %0d %s P1 %0d P2 %0d, %0d groups in %0d cycles, latency %0d to %0d, %0d input stalls",
-        frame_name, width, height, ndisp, sgm ? "SGM" : "ASW", p1, p2, total, cycle - launch_cycle,
-        latency_min, latency_max, input_stalls);
+    $display("%s: %0d groups in %0d cycles, latency %0d to %0d, %0d input stalls", frame_label(),
+             total, cycle - launch_cycle, latency_min, latency_max, input_stalls);
   endtask
 
   // One frame from launch to its last output. Without idle_after the next frame
@@ -710,10 +704,9 @@ module tb_sgm;
       end while (sent < target || sent % groups_per_pixel == 0 ||
                  sent % groups_per_pixel == groups_per_pixel - 1);
     end
-    $display(
-        "%s: %0dx%0d ndisp %0d %s, abort after %0d of %0d groups, pixel (%0d, %0d), %0d outputs, input valid %0b",
-        name, w, h, d, sgm ? "SGM" : "ASW", sent, frame_groups.size(),
-        (sent / groups_per_pixel) % w, (sent / groups_per_pixel) / w, seen, group_valid);
+    $display("%s: abort after %0d of %0d groups, pixel (%0d, %0d), %0d outputs, input valid %0b",
+             frame_label(), sent, frame_groups.size(), (sent / groups_per_pixel) % w,
+             (sent / groups_per_pixel) / w, seen, group_valid);
     frame_abort <= 1'b1;
     driving <= 1'b0;
     @(posedge clk);
