@@ -4,6 +4,8 @@
 // column-step order, with random input gaps and output stalls. The vertical
 // groups between the units and the horizontal groups at the end are compared
 // with V, H and the weight sums Sv and Wt computed here from the formulas.
+// In SGM mode both units take weight code 1 at the centre and 0 elsewhere, so
+// V is the cost C of the centre row and H is V of the centre column.
 module tb_agg;
   import tmk_pkg::*;
 
@@ -76,6 +78,19 @@ module tb_agg;
   int stall_percent;
   int errors = 0;
   int cycle = 0;
+
+  bit sgm = 1'b0;
+
+  // Weight codes that the units apply in the current mode
+  function automatic wcode_t vertical_code(tmk_col_pkt_t p, int j);
+    if (!sgm) return p.wv[j];
+    return (j == Half) ? wcode_t'(1) : wcode_t'(0);
+  endfunction
+
+  function automatic wcode_t horizontal_code(tmk_col_pkt_t p, int i);
+    if (!sgm) return p.side.wh[i];
+    return (i == Half) ? wcode_t'(1) : wcode_t'(0);
+  endfunction
 
   function automatic int weight_of(wcode_t code);
     return (code == 0) ? 0 : 1 << (code - 1);
@@ -152,19 +167,19 @@ module tb_agg;
       vref[k] = new[ndisp];
       column_weight[k] = 0;
       for (int j = 0; j < WindowSize; j++) begin
-        if (!packets[k].phantom) column_weight[k] += weight_of(packets[k].wv[j]);
+        if (!packets[k].phantom) column_weight[k] += weight_of(vertical_code(packets[k], j));
       end
       for (int d = 0; d < ndisp; d++) begin
         int sum = 0;
         for (int j = 0; j < WindowSize; j++) begin
           int cost;
-          if (packets[k].phantom || packets[k].wv[j] == 0) continue;
+          if (packets[k].phantom || vertical_code(packets[k], j) == 0) continue;
           if (xc - d < 0) begin
             cost = points;
           end else begin
             cost = $countones(packets[k].code_left[j] ^ packets[y*width+xc-d].code_right[j]);
           end
-          sum += cost * weight_of(packets[k].wv[j]);
+          sum += cost * weight_of(vertical_code(packets[k], j));
         end
         vref[k][d] = sum;
       end
@@ -187,8 +202,10 @@ module tb_agg;
       int y = int'(packets[k].side.out_y);
       longint total = 0;
       for (int i = 0; i < WindowSize; i++) begin
-        if (packets[k].side.wh[i] == 0) continue;
-        total += longint'(column_weight[y*width+x-Half+i]) * weight_of(packets[k].side.wh[i]);
+        if (horizontal_code(packets[k], i) == 0) continue;
+        total += longint'(column_weight[y*width+x-Half+i]) * weight_of(
+            horizontal_code(packets[k], i)
+        );
       end
       for (int g = 0; g < groups; g++) begin
         tmk_hgroup_t h;
@@ -196,9 +213,9 @@ module tb_agg;
         for (int l = 0; l < LaneCount; l++) begin
           longint sum = 0;
           for (int i = 0; i < WindowSize; i++) begin
-            if (packets[k].side.wh[i] == 0) continue;
+            if (horizontal_code(packets[k], i) == 0) continue;
             sum += longint'(vref[y*width+x-Half+i][LaneCount*g+l]) * weight_of(
-                packets[k].side.wh[i]
+                horizontal_code(packets[k], i)
             );
           end
           h.hsum[l] = hsum_t'(sum);
@@ -317,6 +334,7 @@ module tb_agg;
     cfg.height <= coord_t'(height);
     cfg.ndisp <= (DispWidth + 1)'(ndisp);
     cfg.census_count <= CostWidth'(points);
+    cfg.sgm_enable <= sgm;
     in_gap_percent <= gap;
     stall_percent <= stall;
     frame_start <= 1'b1;
@@ -351,6 +369,7 @@ module tb_agg;
     cfg.height <= coord_t'(height);
     cfg.ndisp <= (DispWidth + 1)'(ndisp);
     cfg.census_count <= CostWidth'(points);
+    cfg.sgm_enable <= sgm;
     in_gap_percent <= 10;
     stall_percent <= 30;
     frame_start <= 1'b1;
@@ -411,6 +430,23 @@ module tb_agg;
       run_frame($sformatf("random%0d", n), width, $urandom_range(3, 1), ndisp, points,
                 $urandom_range(40), $urandom_range(40), 1'b0);
     end
+
+    // SGM mode: full rate, stalls, a narrow frame, an abort and random shapes
+    sgm = 1'b1;
+    run_frame("sgm_full_rate", 144, 2, 128, 24, 0, 0, 1'b1);
+    run_frame("sgm_stalls", 96, 2, 64, 24, 30, 30, 1'b0);
+    run_frame("sgm_narrow", 16, 3, 16, 6, 20, 20, 1'b0);
+    abort_frame(48, 2, 64, 12, 70);
+    run_frame("sgm_after_abort", 48, 2, 64, 12, 10, 10, 1'b0);
+    for (int n = 0; n < 4; n++) begin
+      run_frame($sformatf("sgm_random%0d", n), 16 * $urandom_range(12, 1), $urandom_range(3, 1),
+                16 * $urandom_range(8, 1), $urandom_range(24, 1), $urandom_range(40),
+                $urandom_range(40), 1'b0);
+    end
+
+    // Back to ASW mode
+    sgm = 1'b0;
+    run_frame("asw_after_sgm", 64, 2, 32, 12, 10, 10, 1'b0);
 
     if (errors != 0) $fatal(1, "MISMATCH: %0d errors", errors);
     $display("PASS tb_agg seed %0d", seed);
