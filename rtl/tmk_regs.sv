@@ -121,7 +121,7 @@ module tmk_regs
   localparam word_t UniquenessReset = word_t'({MarginFloorReset, UniquenessRatioReset});
   localparam word_t LrCtrlReset = 32'h0000_0101;
   localparam word_t PostCtrlReset = 32'h0000_0003;
-  localparam word_t SgmCtrlReset = 32'h0008_0200;
+  localparam word_t SgmCtrlReset = 32'h0002_0000;
 
   // Writable bits of the working registers
   localparam word_t FrameSizeMask = word_t'({CoordWidth{1'b1}});

@@ -153,7 +153,7 @@
 #define TMK_LR_CTRL_RESET         0x101u
 #define TMK_POST_CTRL_RESET       0x3u
 #define TMK_CONF_CTRL_RESET       0x0u
-#define TMK_SGM_CTRL_RESET        0x00080200u
+#define TMK_SGM_CTRL_RESET        0x00020000u
 #define TMK_CENSUS_POINT0_RESET   0x0D0Eu /* (-2, -3) */
 #define TMK_CENSUS_POINT1_RESET   0x0D02u /* (2, -3) */
 #define TMK_CENSUS_POINT2_RESET   0x000Du /* (-3, 0) */

@@ -243,7 +243,7 @@ module tb_regs;
     map.push_back('{12'h084, 32'h0000_0101, 32'h0000_7F01});
     map.push_back('{12'h088, 32'h0000_0003, 32'h0000_0003});
     map.push_back('{12'h08C, 32'd0, 32'h0000_0007});
-    map.push_back('{12'h090, 32'h0008_0200, 32'h007F_7F01});
+    map.push_back('{12'h090, 32'h0002_0000, 32'h007F_7F01});
     map.push_back('{12'h100, 32'h0000_0D0E, 32'h0000_0F0F});
     map.push_back('{12'h104, 32'h0000_0D02, 32'h0000_0F0F});
     map.push_back('{12'h108, 32'h0000_000D, 32'h0000_0F0F});
@@ -292,8 +292,8 @@ module tb_regs;
       check_reg(map[index].address, map[index].value);
     end
     expect_equal("shadow mode after reset", 32'(cfg.sgm_enable), 0);
-    expect_equal("shadow P1 after reset", 32'(cfg.sgm_p1), 2);
-    expect_equal("shadow P2 after reset", 32'(cfg.sgm_p2), 8);
+    expect_equal("shadow P1 after reset", 32'(cfg.sgm_p1), 0);
+    expect_equal("shadow P2 after reset", 32'(cfg.sgm_p2), 2);
     for (int word = 0; word < 9; word++) begin
       check_reg(12'(12'h200 + 4 * word), 32'h0);
       check_reg(12'(12'h240 + 4 * word), 32'h0);
@@ -512,8 +512,8 @@ module tb_regs;
     check_reg(12'h00C, 32'h4);
     expect_equal("shadow ndisp of frame 1", 32'(cfg.ndisp), 128);
     expect_equal("shadow mode of frame 1", 32'(cfg.sgm_enable), 0);
-    expect_equal("shadow P1 of frame 1", 32'(cfg.sgm_p1), 2);
-    expect_equal("shadow P2 of frame 1", 32'(cfg.sgm_p2), 8);
+    expect_equal("shadow P1 of frame 1", 32'(cfg.sgm_p1), 0);
+    expect_equal("shadow P2 of frame 1", 32'(cfg.sgm_p2), 2);
 
     // Frame 1 ends, the pending start launches as frame 2
     pulses = start_pulses;
@@ -557,7 +557,7 @@ module tb_regs;
     check_reg(12'h00C, 32'h5);
     ack_all();
     write_reg(12'h028, 32'd128);
-    write_reg(12'h090, 32'h0008_0200);
+    write_reg(12'h090, 32'h0002_0000);
   endtask
 
   // AXI errors, software abort and the cases where requests meet
