@@ -9,7 +9,7 @@ HARNESS_JOBS  ?= $(or $(TEST_JOBS),2)
 HARNESS_BUILD_JOBS ?= $(or $(BUILD_JOBS),4)
 HARNESS_ONLY  ?=
 # Tests that start first, the longest first
-HARNESS_FIRST := accuracy_320x240_d64,mesh_throughput_vertical,path_throughput_identity,path_1280x48_d128_random,random_draw_108_w320_d128,random_draw_107
+HARNESS_FIRST := accuracy_320x240_d64,mesh_throughput_vertical,path_throughput_identity,sgm_throughput_vertical,sgm_throughput_identity,path_1280x48_d128_random,random_draw_108_w320_d128,random_draw_107
 VERILATOR     ?= verilator
 
 HARNESS_SV    := dv/harness/tmk_tb.sv dv/harness/tmk_tb_cover.sv
@@ -31,7 +31,7 @@ HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_BUILD_JOBS) --threads 1 \
 	-CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: harness test-top full-frame
+.PHONY: harness test-top full-frame full-frame-sgm
 
 harness: $(HARNESS_BIN)
 
@@ -51,7 +51,12 @@ test-top: $(HARNESS_BIN)
 
 TOP_TESTS += test-top
 
-# One full-size frame, outside CI
+# One full-size frame, outside CI, in ASW mode and in SGM mode at the reset penalties
+FULL_FRAME_ARGS := --width 1280 --height 800 --ndisp 128 --scene mixed --left-mesh radial --right-mesh radial \
+	--memory random --seed 11
+
 full-frame: $(HARNESS_BIN)
-	$(HARNESS_BIN) --name full_frame --width 1280 --height 800 --ndisp 128 \
-		--scene mixed --left-mesh radial --right-mesh radial --memory random --seed 11
+	$(HARNESS_BIN) --name full_frame $(FULL_FRAME_ARGS)
+
+full-frame-sgm: $(HARNESS_BIN)
+	$(HARNESS_BIN) --name full_frame_sgm $(FULL_FRAME_ARGS) --set SGM_CTRL=0x00080201

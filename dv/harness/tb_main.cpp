@@ -29,11 +29,14 @@ void usage() {
       "test options:\n"
       "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records|held-abort\n"
       "  --width W --height H --ndisp D --scene KIND --chroma rendered|random --left-mesh KIND --right-mesh KIND\n"
-      "  --shift ROWS\n"
+      "  --shift ROWS (scene kinds of the model, and top: random luma whose right view is the left one moved by\n"
+      "  ndisp-1)\n"
       "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
       "  row and left by one column, fan: identity down to the middle node row, then a steep vertical shear)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --close-delay CYCLES (from each rise of irq_o to the close of the ended frame's traffic count)\n"
+      "  --write-pending REGISTER[,REGISTER...] (with --back-to-back: these registers keep the running frame's value\n"
+      "  until the next START is pending, and are then written with the next frame's)\n"
       "  --b-latency CYCLES (added to every B response) --r-latency CYCLES (added to every read burst)\n"
       "  --stop-at-read-limit (every R error, B error or ABORT that stops the requests must meet all 16 read\n"
       "  IDs in flight)\n"
@@ -47,9 +50,10 @@ void usage() {
       "  one reset at half the write beats)\n"
       "  --reset-when w-owed|w-mid-burst|b-owed|aw-waiting --starve-at ROW:CYCLES (R withheld from output row ROW)\n"
       "  --set REGISTER=VALUE[,VALUE...] (one value per frame, repeating; also CENSUS=random, CENSUS=unused,\n"
-      "  WEIGHTS=random)\n"
+      "  WEIGHTS=random, and SGM_CTRL=random for SGM mode with P1 and P2 drawn from the seed)\n"
       "  --compare all|disp|none\n"
-      "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --timeout CYCLES\n"
+      "  --limit CYCLES_PER_PIXEL --accuracy --refine-check --expect-invalid-row Y --expect-top-level\n"
+      "  (valid pixels whose winner is ndisp-1 in every frame) --timeout CYCLES\n"
       "  --expect-gray --expect-unique ties|ratio|margin[,...] --expect-weights N\n"
       "  --aborts ROUND,... (held-abort rounds: clean, or a point start+N, reads=N, src=R or row=R with\n"
       "  /ar /r /b /aw /w /err /pend /clean; N may be a range A..B or A..B:STEP, R below 0 counts from the last\n"
@@ -123,6 +127,13 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.close_delay = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     } else if (a == "--vary") {
       o.vary = true;
+    } else if (a == "--write-pending") {
+      std::vector<std::string> names = split_commas(value());
+      if (names.empty()) {
+        std::printf("--write-pending needs register names\n");
+        return false;
+      }
+      o.write_pending.insert(o.write_pending.end(), names.begin(), names.end());
     } else if (a == "--randomize") {
       o.randomize = true;
     } else if (a == "--error") {
@@ -180,6 +191,8 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
         std::printf("--expect-weights needs a count of distances from 1 to 33\n");
         return false;
       }
+    } else if (a == "--expect-top-level") {
+      o.expect_top_level = true;
     } else if (a == "--expect-gray") {
       o.expect_gray = true;
     } else if (a == "--expect-unique") {
@@ -229,8 +242,8 @@ struct Running {
   std::chrono::steady_clock::time_point started;
 };
 
-const std::set<std::string> kFeatureNames = {"regs",   "path", "mesh", "census", "refine",
-                                              "conf",   "lr",   "median", "errors", "reset"};
+const std::set<std::string> kFeatureNames = {"regs", "path",   "mesh",   "census", "refine", "conf",
+                                              "lr",   "median", "errors", "reset",  "sgm"};
 
 int run_list(const std::string& self, const std::map<std::string, std::string>& flags) {
   auto flag = [&](const char* key) {

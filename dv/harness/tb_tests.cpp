@@ -22,7 +22,6 @@ namespace {
 constexpr uint32_t kRegionBase = 0x10000000;
 constexpr uint32_t kRegionSpan = 0x08000000;
 constexpr uint32_t kSlotAlign = 0x100000;
-constexpr uint32_t kIdValue = 0x544D4B10;
 constexpr uint32_t kStatusReset = 0x8;
 // Interleaved R beats the fixed memory mode must reach, per read burst
 constexpr uint64_t kFixedReadsPerInterleave = 16;
@@ -75,12 +74,22 @@ struct NamedRegister {
 const NamedRegister kNamedRegisters[] = {
     {"OUTSIDE", 0x02C},       {"CENSUS_COUNT", 0x068},  {"WEIGHT_SHIFT", 0x06C},  {"WEIGHT_TABLE0", 0x070},
     {"WEIGHT_TABLE1", 0x074}, {"WEIGHT_TABLE2", 0x078}, {"WEIGHT_TABLE3", 0x07C}, {"UNIQUENESS", 0x080},
-    {"LR_CTRL", 0x084},       {"POST_CTRL", 0x088},     {"CONF_CTRL", 0x08C},
+    {"LR_CTRL", 0x084},       {"POST_CTRL", 0x088},     {"CONF_CTRL", 0x08C},     {"SGM_CTRL", 0x090},
 };
+
+// Offset of a register of kNamedRegisters, 0 for another name
+uint32_t register_offset(const std::string& name) {
+  for (const NamedRegister& reg : kNamedRegisters) {
+    if (name == reg.name) {
+      return reg.offset;
+    }
+  }
+  return 0;
+}
 
 std::vector<uint32_t> config_offsets() {
   std::vector<uint32_t> offsets;
-  for (uint32_t offset = 0x020; offset <= 0x08C; offset += 4) {
+  for (uint32_t offset = 0x020; offset <= tmk::reg::kSgmCtrl; offset += 4) {
     offsets.push_back(offset);
   }
   for (uint32_t offset = 0x100; offset <= 0x15C; offset += 4) {
@@ -95,6 +104,7 @@ struct Plan {
   tmk::SceneParams scene;
   tmk::StereoFrame frame;
   std::string mesh_names[2];
+  std::string scene_name;
   uint64_t start_cycle = 0;
   // START written to an idle block whose record for the frame is free, so
   // the frame launches by the cycle after the write
@@ -105,6 +115,28 @@ struct Plan {
 const char kMeshRowUp[] = "rowup";
 const char kMeshUpLeft[] = "upleft";
 const char kMeshFan[] = "fan";
+
+// A scene that the harness builds itself: random left luma, and a right view
+// that is the left one moved by ndisp-1, so that every pixel from column
+// ndisp-1 on matches at the top level. Columns that the move leaves empty hold
+// random luma too.
+const char kSceneTop[] = "top";
+
+void shift_to_top(tmk::StereoFrame& frame, int levels, uint64_t seed) {
+  tmk::Random noise(tmk::mix64(seed ^ 0x70B));
+  int width = frame.left_y.width;
+  for (uint8_t& sample : frame.left_y.pixels) {
+    sample = static_cast<uint8_t>(noise.range(0, 255));
+  }
+  for (int y = 0; y < frame.left_y.height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      int source = x + levels - 1;
+      size_t i = static_cast<size_t>(y) * width + x;
+      frame.right_y.pixels[i] =
+          source < width ? frame.left_y.at(source, y) : static_cast<uint8_t>(noise.range(0, 255));
+    }
+  }
+}
 
 // Identity moved up by one source row, so output row 0 samples row -1 and is
 // outside, and every later row is inside. With left set it also moves left by
@@ -533,6 +565,8 @@ class Test {
   FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
   void check_invalid_row(const Plan& plan);
   void check_gray(const Plan& plan);
+  void check_gray_sgm(const Plan& plan);
+  void check_top_level(const Plan& plan, const tmk::FrameResult& model);
   void check_uniqueness(const Plan& plan, const tmk::FrameResult& model);
   void check_weights(const Plan& plan, const tmk::FrameResult& model);
   uint64_t compare(const Plan& plan, const tmk::FrameResult& model, std::vector<uint16_t>& disparity);
@@ -589,6 +623,7 @@ class Test {
   bool census_unused_ = false;
   int invalid_rows_checked_ = 0;
   int gray_frames_checked_ = 0;
+  int top_level_frames_checked_ = 0;
   int uniqueness_frames_checked_ = 0;
   int weight_frames_checked_ = 0;
   int held_plane_frames_checked_ = 0;
@@ -629,6 +664,19 @@ void Test::apply_settings(tmk::Config& config, int index) {
     }
     if (name == "CENSUS" && value == "unused") {
       unused_census(config, index);
+      continue;
+    }
+    if (name == "SGM_CTRL" && value == "random") {
+      // A third of the draws of each penalty take an end of its range
+      auto penalty = [this] {
+        int64_t pick = random_.range(0, 5);
+        return static_cast<uint32_t>(pick == 0 ? 0 : pick == 1 ? tmk::kSgmPenaltyMax
+                                                              : random_.range(1, tmk::kSgmPenaltyMax - 1));
+      };
+      config.sgm_enable = true;
+      config.sgm_p1 = penalty();
+      config.sgm_p2 = penalty();
+      std::printf("frame %d SGM penalties drawn: P1 %u, P2 %u\n", index, config.sgm_p1, config.sgm_p2);
       continue;
     }
     if (name == "WEIGHTS" && value == "random") {
@@ -692,7 +740,11 @@ Plan Test::make_plan(int index) {
   int levels = o_.ndisp;
   tmk::SceneKind kind = tmk::SceneKind::kMixed;
   std::vector<std::string> scenes = split(o_.scene, ',');
-  if (!tmk::parse_scene_kind(scenes[static_cast<size_t>(index) % scenes.size()], kind)) {
+  std::string scene_name = scenes[static_cast<size_t>(index) % scenes.size()];
+  bool top_scene = scene_name == kSceneTop;
+  if (top_scene) {
+    kind = tmk::SceneKind::kFlat;
+  } else if (!tmk::parse_scene_kind(scene_name, kind)) {
     env_.failures.fail(0, "unknown scene " + o_.scene);
   }
   if (o_.vary && index > 0) {
@@ -745,6 +797,13 @@ Plan Test::make_plan(int index) {
     plan.scene.vertical_shift = static_cast<double>(draw.range(0, 40));
   }
   plan.frame = tmk::render_scene(plan.scene);
+  plan.scene_name = tmk::scene_kind_name(kind);
+  if (top_scene && !o_.randomize && !o_.vary) {
+    shift_to_top(plan.frame, levels, plan.scene.seed);
+    plan.scene_name = kSceneTop;
+  } else if (top_scene) {
+    env_.failures.fail(0, "--scene top takes neither --randomize nor --vary");
+  }
   if (o_.chroma == "random") {
     // Left chroma only, so the luma that the census matches stays a stereo pair
     tmk::Random noise(tmk::mix64(plan.scene.seed ^ 0xC4C4));
@@ -913,16 +972,17 @@ uint64_t Test::frame_limit(const tmk::Config& config) const {
 
 std::string Test::describe(const Plan& plan) const {
   const tmk::Config& c = plan.config;
-  return format("%ux%u ndisp %u scene %s mesh %s/%s seed %llu frame %d", c.width, c.height, c.ndisp,
-                tmk::scene_kind_name(plan.scene.kind), plan.mesh_names[0].c_str(), plan.mesh_names[1].c_str(),
-                static_cast<unsigned long long>(o_.seed), plan.index);
+  std::string mode = c.sgm_enable ? format(" SGM P1 %u P2 %u", c.sgm_p1, c.sgm_p2) : "";
+  return format("%ux%u ndisp %u scene %s mesh %s/%s%s seed %llu frame %d", c.width, c.height, c.ndisp,
+                plan.scene_name.c_str(), plan.mesh_names[0].c_str(), plan.mesh_names[1].c_str(),
+                mode.c_str(), static_cast<unsigned long long>(o_.seed), plan.index);
 }
 
 void Test::reset_and_probe(bool with_port) {
   env_.reset(8, with_port);
   // APB access in the first cycle after reset
   uint32_t id = env_.read(tmk::reg::kId);
-  expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
+  expect(id == tmk::kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
   uint32_t status = env_.read(tmk::reg::kStatus);
   expect(status == kStatusReset, format("STATUS after reset 0x%02x, expected 0x%02x", status, kStatusReset));
   env_.write(tmk::reg::kIntEnable, kIntDone);
@@ -1214,6 +1274,10 @@ void Test::check_gray(const Plan& plan) {
                                             describe(plan).c_str(), flat ? "another mesh" : "a plane that is not uniform"));
     return;
   }
+  if (c.sgm_enable) {
+    check_gray_sgm(plan);
+    return;
+  }
   bool with_confidence = o_.compare == "all";
   bool zero_weight = c.weight_table[0] == 0;
   int64_t radius = tmk::kWindowRadius;
@@ -1257,6 +1321,79 @@ void Test::check_gray(const Plan& plan) {
               "%u valid at disparity 0 as the algorithm gives, %u differ%s\n",
               c.uniqueness, c.margin_floor, invalid, margin_only, valid, wrong,
               with_confidence ? ", confidences compared too" : "");
+  if (wrong) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
+  }
+}
+
+// The same in SGM mode. Every cost C(x, y, d) is 0 for d <= x and N beyond,
+// and the candidates of pixel (x, y) are d <= x. Paths 2 and 3 come from columns
+// x and x+1, where every candidate level costs 0 all the way back, so their L
+// is 0 there. Level 0 costs 0 everywhere, so every M_r is 0 and L_r(p, 0) is 0.
+// A path from the left reaches level d of column x either from level 0 of its
+// start column s0, climbing one level per column at P1 each, or over levels
+// that cost N each on the columns where they exceed the column, or by the cap
+// P2. Its cheapest L is min(P2, max(0, d - s0) m) with m = min(N, P1). Path 0
+// starts at column 0 and path 1 at column s = max(0, x - y), so
+//   S(x, y, d) = min(P2, d m) + min(P2, max(0, d - s) m)
+// for every candidate. Then d1 = 0 and C1 = 0, and for x >= 2 C2 = S(x, y, 2).
+// The ratio test fails exactly where C2 is 0 (P1 or P2 at 0), and with Wt = 512
+// the margin test fails where C2 < f. A valid pixel with C2 above 0 has
+// confidence 255, every other pixel 0. The right view takes dR = 0 from
+// S(xr, y, 0) = 0, so the left-right check passes, and neither the median nor
+// refinement changes a disparity of 0.
+void Test::check_gray_sgm(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  bool with_confidence = o_.compare == "all";
+  int64_t step = std::min<int64_t>(c.census_count, c.sgm_p1);
+  int64_t cap = c.sgm_p2;
+  uint32_t invalid = 0;
+  uint32_t margin_only = 0;
+  uint32_t valid = 0;
+  uint32_t wrong = 0;
+  uint32_t second_costs[3] = {0, 0, 0};
+  int64_t lowest = INT64_MAX;
+  int64_t highest = -1;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < c.width; ++x) {
+      bool second = x >= 2;
+      int64_t start = std::max<int64_t>(0, static_cast<int64_t>(x) - static_cast<int64_t>(y));
+      int64_t second_cost = std::min(cap, 2 * step) + std::min(cap, std::max<int64_t>(0, 2 - start) * step);
+      bool ratio_fails = c.uniqueness != 0 && second && second_cost == 0;
+      bool margin_fails = second && second_cost < int64_t{c.margin_floor};
+      bool fails = ratio_fails || margin_fails;
+      uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
+      uint8_t expected_confidence = !fails && second && second_cost > 0 ? 255 : 0;
+      if (second) {
+        ++second_costs[std::min<int64_t>(start, 2)];
+        lowest = std::min(lowest, second_cost);
+        highest = std::max(highest, second_cost);
+      }
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == expected && (!with_confidence || confidence == expected_confidence)) {
+        ++(fails ? invalid : valid);
+        margin_only += margin_fails && !ratio_fails;
+        continue;
+      }
+      if (wrong < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s: a gray frame in SGM mode at uniqueness "
+                                                "ratio %u floor %u has C2 %lld and gives 0x%04x with confidence %u, got "
+                                                "0x%04x and %u",
+                                                x, y, describe(plan).c_str(), c.uniqueness, c.margin_floor,
+                                                static_cast<long long>(second_cost), expected, expected_confidence,
+                                                disparity, confidence));
+      }
+      ++wrong;
+    }
+  }
+  ++gray_frames_checked_;
+  std::printf("RESULT gray frame in SGM mode (P1 %u, P2 %u, N %u) at uniqueness ratio %u floor %u: C2 from %lld to %lld "
+              "(path 1 starting at column x, x-1 and x-2 or before: %u, %u and %u pixels), %u pixels invalid (%u by the "
+              "margin test alone) and %u valid at disparity 0 as the algorithm gives, %u differ%s\n",
+              c.sgm_p1, c.sgm_p2, c.census_count, c.uniqueness, c.margin_floor, static_cast<long long>(lowest),
+              static_cast<long long>(highest), second_costs[0], second_costs[1], second_costs[2], invalid, margin_only,
+              valid, wrong, with_confidence ? ", confidences compared too" : "");
   if (wrong) {
     env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
   }
@@ -1612,6 +1749,9 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (o_.expect_gray) {
     check_gray(plan);
   }
+  if (o_.expect_top_level) {
+    check_top_level(plan, model);
+  }
   if (!o_.expect_unique.empty()) {
     check_uniqueness(plan, model);
   }
@@ -1647,6 +1787,25 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
                 facts.confidence_page_split);
     env_.cover_frame(facts);
   }
+}
+
+// Output pixels whose winner is the top level D-1, valid in the model's output
+// and therefore compared with the block's
+void Test::check_top_level(const Plan& plan, const tmk::FrameResult& model) {
+  int top = static_cast<int>(plan.config.ndisp) - 1;
+  uint32_t winners = 0;
+  uint32_t kept = 0;
+  for (size_t i = 0; i < model.winner.size(); ++i) {
+    if (model.winner[i] != top) {
+      continue;
+    }
+    ++winners;
+    kept += model.disparity[i] != tmk::kInvalidDisparity;
+  }
+  std::printf("RESULT top level %d: winner of %u pixels, %u of them valid at the output\n", top, winners, kept);
+  expect(kept > 0, format("cover: no valid output pixel of %s has its winner at ndisp-1 = %d", describe(plan).c_str(),
+                          top));
+  ++top_level_frames_checked_;
 }
 
 // Pixels whose candidates stop short of D-1 because they would reach left of
@@ -1808,9 +1967,11 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
         continue;
       }
       int other = std::min<int>((got + 8) / 16, static_cast<int>(probe.horizontal.size()) - 1);
-      std::printf("       H(d1=%d) %llu, H(%d) %llu, V(d1) %u, C(d1) %u\n", d1,
-                  static_cast<unsigned long long>(probe.horizontal[d1]), other,
-                  static_cast<unsigned long long>(probe.horizontal[other]), probe.vertical[d1], probe.cost[d1]);
+      const char* sum = c.sgm_enable ? "S" : "H";
+      std::string vertical = probe.vertical.empty() ? "" : format(", V(d1) %u", probe.vertical[d1]);
+      std::printf("       %s(d1=%d) %llu, %s(%d) %llu%s, C(d1) %u\n", sum, d1,
+                  static_cast<unsigned long long>(probe.horizontal[d1]), sum, other,
+                  static_cast<unsigned long long>(probe.horizontal[other]), vertical.c_str(), probe.cost[d1]);
     }
   }
 }
@@ -1836,6 +1997,10 @@ void Test::measure_throughput(const Plan& plan, const Record& record, const Fram
 }
 
 void Test::measure_accuracy(const Plan& plan, const tmk::FrameResult& model, const std::vector<uint16_t>& disparity) {
+  if (plan.config.sgm_enable) {
+    env_.failures.fail(env_.cycle(), "--accuracy compares with the double model, which has no SGM mode");
+    return;
+  }
   tmk::DoubleResult reference = tmk::run_double(plan.config, model);
   std::vector<tmk::AccuracyCount> counts = {tmk::count_accuracy(plan.frame, disparity.data()),
                                             tmk::count_accuracy(plan.frame, model.disparity.data()),
@@ -2049,6 +2214,16 @@ void Test::check_on_timeline(const Plan& plan, const AbortRound& round) {
 // ---------------------------------------------------------------------------
 
 void Test::scenario_frame() {
+  if (!o_.write_pending.empty() && !o_.back_to_back) {
+    env_.failures.fail(0, "--write-pending needs --back-to-back");
+    return;
+  }
+  for (const std::string& name : o_.write_pending) {
+    if (register_offset(name) == 0) {
+      env_.failures.fail(0, "--write-pending: unknown register " + name);
+      return;
+    }
+  }
   reset_and_probe(true);
   env_.close_delay = o_.close_delay;
   std::vector<Plan> plans;
@@ -2071,11 +2246,38 @@ void Test::scenario_frame() {
       if (!run_until_traffic(4, frame_limit(plans[i].config))) {
         return;
       }
-      // The working registers change under a running frame
-      program(plans[i + 1].config);
+      // The working registers change under a running frame. Those of
+      // --write-pending keep the running frame's value until the START is pending.
+      tmk::Config early = plans[i + 1].config;
+      std::vector<std::pair<uint32_t, uint32_t>> late;
+      for (const std::string& name : o_.write_pending) {
+        uint32_t offset = register_offset(name);
+        uint32_t running = 0;
+        uint32_t value = 0;
+        plans[i].config.read_register(offset, running);
+        plans[i + 1].config.read_register(offset, value);
+        early.write_register(offset, running);
+        late.emplace_back(offset, value);
+      }
+      program(early);
       start(plans[i + 1]);
       uint32_t status = env_.read(tmk::reg::kStatus);
       expect(status & kStatusPending, format("START while a frame runs: STATUS 0x%02x without PENDING", status));
+      for (const auto& [offset, value] : late) {
+        uint32_t running = 0;
+        plans[i].config.read_register(offset, running);
+        env_.write(offset, value);
+        std::printf("frame %d: register 0x%03x written from 0x%08x to 0x%08x while frame %d runs and its START is "
+                    "pending\n",
+                    i + 1, offset, running, value, i);
+      }
+      if (!late.empty()) {
+        status = env_.read(tmk::reg::kStatus);
+        expect((status & (kStatusBusy | kStatusPending)) == (kStatusBusy | kStatusPending),
+               format("--write-pending: STATUS 0x%02x after the writes, expected BUSY and PENDING, so the frame before "
+                      "ended first and the writes did not meet a pending START",
+                      status));
+      }
     }
     if (i == 0 && o_.starve_row >= 0 && !starve(plans[0])) {
       return;
@@ -2305,11 +2507,15 @@ void Test::scenario_reset() {
       env_.release_reset();
     }
     uint32_t id = env_.read(tmk::reg::kId);
-    expect(id == kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
+    expect(id == tmk::kIdValue, format("ID read in the first cycle after reset gave 0x%08x", id));
     uint32_t status = env_.read(tmk::reg::kStatus);
     expect(status == kStatusReset, format("STATUS after reset 0x%02x", status));
     expect(env_.read(tmk::reg::kSeq) == 0, "SEQ not zero after reset");
     expect(env_.read(tmk::reg::kRecAck) == 0, "REC_ACK not zero after reset");
+    // The frame before the reset wrote SGM_CTRL, so a mode or a penalty kept through the reset shows here
+    uint32_t sgm_ctrl = env_.read(tmk::reg::kSgmCtrl);
+    expect(sgm_ctrl == tmk::kSgmCtrlReset,
+           format("SGM_CTRL 0x%08x after reset, expected 0x%08x", sgm_ctrl, tmk::kSgmCtrlReset));
     env_.write(tmk::reg::kIntEnable, kIntDone);
     seq_ = 0;
 
@@ -2333,7 +2539,7 @@ void Test::scenario_regs() {
   reset_and_probe(true);
   env_.write(tmk::reg::kIntEnable, 0);
   tmk::Config defaults;
-  uint32_t fixed[][2] = {{tmk::reg::kId, kIdValue}, {tmk::reg::kCtrl, 0},     {tmk::reg::kStatus, kStatusReset},
+  uint32_t fixed[][2] = {{tmk::reg::kId, tmk::kIdValue}, {tmk::reg::kCtrl, 0},     {tmk::reg::kStatus, kStatusReset},
                          {tmk::reg::kIntStatus, 0}, {tmk::reg::kIntEnable, 0}, {tmk::reg::kRecAck, 0},
                          {tmk::reg::kSeq, 0}};
   for (auto& entry : fixed) {
@@ -2394,7 +2600,7 @@ void Test::scenario_regs() {
   }
 
   // Offsets outside the map
-  const uint32_t holes[] = {0x01C, 0x090, 0x0FC, 0x160, 0x1FC, 0x224, 0x23C, 0x264, 0x300, 0x800, 0xFFC};
+  const uint32_t holes[] = {0x01C, 0x094, 0x0FC, 0x160, 0x1FC, 0x224, 0x23C, 0x264, 0x300, 0x800, 0xFFC};
   for (uint32_t offset : holes) {
     bool error = false;
     uint32_t value = env_.read(offset, &error);
@@ -3095,6 +3301,9 @@ void Test::report_cover() {
   }
   if (o_.expect_gray) {
     expect(gray_frames_checked_ > 0, "--expect-gray given, but no frame reached the check");
+  }
+  if (o_.expect_top_level) {
+    expect(top_level_frames_checked_ > 0, "--expect-top-level given, but no frame reached the check");
   }
   if (!o_.expect_unique.empty()) {
     expect(uniqueness_frames_checked_ > 0, "--expect-unique given, but no frame reached the check");

@@ -31,6 +31,9 @@ struct Options {
   // Cycles from each rise of irq_o to the close of the ended frame's count
   uint32_t close_delay = 0;
   bool vary = false;
+  // Registers that a back-to-back run writes only once the next START is
+  // pending, each holding the running frame's value until then
+  std::vector<std::string> write_pending;
   bool randomize = false;
   // Kept by --randomize when given on the command line
   bool width_given = false;
@@ -57,6 +60,8 @@ struct Options {
   int starve_row = -1;
   uint64_t starve_cycles = 0;
   int expect_invalid_row = -1;
+  // Every frame must have valid output pixels whose winner is ndisp-1
+  bool expect_top_level = false;
   // The specification's outcome of a uniform gray frame, read from memory
   bool expect_gray = false;
   // What each frame must show of the uniqueness and margin tests: ties, ratio, margin
