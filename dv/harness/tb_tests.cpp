@@ -1958,7 +1958,8 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
     } else if (std::abs(static_cast<int>(got) - 16 * d1) <= 8) {
       stage = "winner agrees, sub-pixel value differs: refinement";
     } else {
-      stage = format("winner differs (model %d, block near %d): aggregation or selection", d1, (got + 8) / 16);
+      stage = format("winner differs (model %d, block near %d): %s or selection", d1, (got + 8) / 16,
+                     c.sgm_enable ? "path costs" : "aggregation");
     }
     std::printf("       likely stage: %s\n", stage.c_str());
 
