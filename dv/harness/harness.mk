@@ -59,4 +59,4 @@ full-frame: $(HARNESS_BIN)
 	$(HARNESS_BIN) --name full_frame $(FULL_FRAME_ARGS)
 
 full-frame-sgm: $(HARNESS_BIN)
-	$(HARNESS_BIN) --name full_frame_sgm $(FULL_FRAME_ARGS) --set SGM_CTRL=0x00080201
+	$(HARNESS_BIN) --name full_frame_sgm $(FULL_FRAME_ARGS) --set SGM_CTRL=0x00020001
