@@ -10,10 +10,11 @@ COVERAGE_EXCLUDE    := dv/coverage/exclusions.txt
 COVERAGE_FEATURES   ?= dv/tests/features.txt
 COVERAGE_BINS       := dv/coverage/cover_bins.txt
 
-# The two 1280x96 throughput strips run about eight minutes each under coverage
+# The four 1280x96 throughput strips run about eight minutes each under coverage
 # and reached no point that the rest of the list misses, so they are left out to
 # keep the stage near ten minutes. COVERAGE_SKIP= runs the whole list.
-COVERAGE_SKIP       ?= path_throughput_identity mesh_throughput_vertical
+COVERAGE_SKIP       ?= path_throughput_identity mesh_throughput_vertical \
+                       sgm_throughput_identity sgm_throughput_vertical
 COVERAGE_ONLY       := $(shell sed -e 's/\#.*//' dv/tests/list | awk 'NF >= 2 {print $$1}' \
                          | grep -vxF $(patsubst %,-e %,$(or $(COVERAGE_SKIP),-)) | paste -sd, -)
 
