@@ -34,6 +34,8 @@ rtl/tmk_hagg.sv
 rtl/tmk_sgm_left.sv
 rtl/tmk_sgm_prefetch.sv
 rtl/tmk_sgm_path.sv
+rtl/tmk_sgm_in.sv
+rtl/tmk_sgm_out.sv
 rtl/tmk_sgm.sv
 rtl/tmk_sel_best.sv
 rtl/tmk_sel_finish.sv

@@ -211,9 +211,9 @@ module tmk_tb_cover
   logic [SgmPaths-1:1] prefetch_filled;
   logic [SgmPaths-1:1] write_filled;
 
-  assign sgm_mode = tmk_tb.u_top.u_sgm.sgm_mode;
-  assign sgm_take = tmk_tb.u_top.u_sgm.take;
-  assign sgm_group = tmk_tb.u_top.u_sgm.in_q;
+  assign sgm_mode = tmk_tb.u_top.u_sgm.u_in.sgm_mode;
+  assign sgm_take = tmk_tb.u_top.u_sgm.u_in.take;
+  assign sgm_group = tmk_tb.u_top.u_sgm.u_in.in_q;
   assign sgm_frame_end = tmk_tb.u_top.u_sgm.group_valid_o && tmk_tb.u_top.u_sgm.group_ready_i &&
       tmk_tb.u_top.u_sgm.group_o.frame_last && tmk_tb.u_top.u_sgm.group_o.group_last;
   assign frame_end_mode = !sgm_frame_end ? 2'(FrameEndNone) :

@@ -8,6 +8,8 @@ SGM_SOURCES := \
 	rtl/tmk_sgm_left.sv \
 	rtl/tmk_sgm_prefetch.sv \
 	rtl/tmk_sgm_path.sv \
+	rtl/tmk_sgm_in.sv \
+	rtl/tmk_sgm_out.sv \
 	rtl/tmk_sgm.sv \
 	dv/unit/sgm/tb_sgm.sv
 
