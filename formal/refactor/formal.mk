@@ -3,8 +3,10 @@
 # so these targets need the repository's history and stay out of make formal.
 # Each <unit>.eqy reads @GOLD@/rtl for the old sources and rtl for the new.
 # tmk_tcache takes two runs, one for each cache that tmk_top instantiates.
+# tmk_sgm came after REFACTOR_BASE, so it has a base of its own.
 REFACTOR_BASE := 6d48f11
-REFACTOR_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_top tmk_tcache tmk_regs
+REFACTOR_BASE_tmk_sgm := 379369f
+REFACTOR_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_top tmk_tcache tmk_regs tmk_sgm
 REFACTOR_RUNS_tmk_tcache := tmk_tcache tmk_tcache_right
 REFACTOR_DIR = $(BUILD)/formal/refactor
 
@@ -13,7 +15,7 @@ formal-refactor: $(addprefix formal-refactor-,$(REFACTOR_UNITS))
 
 $(addprefix formal-refactor-,$(REFACTOR_UNITS)): formal-refactor-%:
 	@rm -rf $(REFACTOR_DIR)/$* && mkdir -p $(REFACTOR_DIR)/$*/gold
-	git archive $(REFACTOR_BASE) rtl | tar -x -C $(REFACTOR_DIR)/$*/gold
+	git archive $(or $(REFACTOR_BASE_$*),$(REFACTOR_BASE)) rtl | tar -x -C $(REFACTOR_DIR)/$*/gold
 	@for run in $(or $(REFACTOR_RUNS_$*),$*); do \
 	  echo "eqy $$run"; \
 	  sed 's|@GOLD@|$(abspath $(REFACTOR_DIR))/$*/gold|g' formal/refactor/$$run.eqy \
@@ -24,4 +26,4 @@ $(addprefix formal-refactor-,$(REFACTOR_UNITS)): formal-refactor-%:
 	  [ $$status -eq 0 ] && grep -q 'Successfully proved designs equivalent' $(REFACTOR_DIR)/$*/$$run.log \
 	    || { tail -20 $(REFACTOR_DIR)/$*/$$run.log; echo "formal-refactor-$*: FAIL in $$run"; exit 1; }; \
 	done
-	@echo "formal-refactor-$*: $* proved equivalent to its version at $(REFACTOR_BASE)"
+	@echo "formal-refactor-$*: $* proved equivalent to its version at $(or $(REFACTOR_BASE_$*),$(REFACTOR_BASE))"
