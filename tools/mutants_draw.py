@@ -15,7 +15,7 @@ import sys
 # The test that runs a unit's rows: its own testbench, or the unit test that covers it
 TESTS = {"regs": "unit-regs", "rd": "unit-tcache", "mesh": "unit-mesh", "tcache": "unit-tcache",
          "remap": "unit-remap", "lbuf": "unit-lbuf", "cwgt": "unit-lbuf", "vagg": "unit-agg",
-         "hagg": "unit-agg", "sel": "unit-sel", "post": "unit-post"}
+         "hagg": "unit-agg", "sel": "unit-sel", "post": "unit-post", "sgm": "unit-sgm"}
 UNITS = list(TESTS)
 # tmk_credit_fifo.sv goes with vagg, whose only row was drawn before the file existed, so
 # that no earlier draw changes. An empty unit in --shared leaves a file out.
@@ -273,6 +273,9 @@ def main():
                         help="id of the first new row, default one past the table's last")
     parser.add_argument("--files", default="",
                         help="comma-separated RTL files to draw from, default every file")
+    parser.add_argument("--lines", action="append", default=[],
+                        help="file:first-last,... to offer only those lines of the file, "
+                        "for example the lines that a change touched")
     parser.add_argument("--control", type=int, default=None,
                         help="control rows of the count, overrides --kind")
     parser.add_argument("--shared", action="append", default=[],
@@ -290,6 +293,13 @@ def main():
              if arguments.files else None)
     if files and not all(pathlib.Path(name).is_file() for name in files):
         sys.exit(f"mutants_draw: no such file in {arguments.files}")
+    only_lines = {}
+    for item in arguments.lines:
+        name, ranges = item.rsplit(":", 1)
+        numbers = only_lines.setdefault(str(pathlib.Path(name)), set())
+        for span in ranges.split(","):
+            first, _, last = span.partition("-")
+            numbers.update(range(int(first), int(last or first) + 1))
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
 
@@ -307,6 +317,8 @@ def main():
         reads = product_reads(lines, verification)
         for number, text in enumerate(lines, start=1):
             if units_of_lines[number - 1] not in units or verification[number - 1]:
+                continue
+            if str(path) in only_lines and number not in only_lines[str(path)]:
                 continue
             if (SKIP.search(text) or DECLARATION.match(text) or not text.strip()
                     or (str(path), str(number)) in taken):
