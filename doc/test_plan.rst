@@ -2541,7 +2541,7 @@ Mutants
 =======
 
 ``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
-the tree and runs the row's test, which must fail. Of the 58 rows, 43 are
+the tree and runs the row's test, which must fail. Of the 67 rows, 52 are
 killed by their tests. Nine survive their tests and are proved equivalent by
 the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
 is valid), m014, m022, m024, m027, m040, m041, m050 and m069. m014 holds only
@@ -2549,7 +2549,9 @@ under the frame contract, because a left result offered before any frame
 start, which the block never produces, tells it apart. No row is waived. The
 results of m001 to m068 come from the CI run that the README reports. m069 to
 m072 were drawn later and run on their own, one row at a time, with
-``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``.
+``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``. m073 to
+m081 were run on their own in the same way, two rows at a time (see `SGM
+mode`_ below).
 
 Three of these proofs say less than the others. m027 and m040 change logic
 that only the assertions read (the row-length counter of ``tmk_cwgt_census``
@@ -2641,6 +2643,106 @@ mutated runs stop at their first error and m069 runs the two seeds of
 ``unit-post`` in about a second. The four rows add about 280 s of row time to
 ``make mutants``, about 70 s of the stage when four rows run side by side as
 in CI, and more if a ``tb_lbuf`` build is the last to start.
+
+SGM mode
+--------
+
+The SGM rows run ``unit-sgm`` for the path modules and ``unit-agg`` for the
+weight forcing that SGM mode added to the aggregation units. ``tmk_sgm.sv`` has
+no row, because its logic is being moved into modules of their own, and the
+next draw should take its lines from those. Two draws with seed 73 gave m073
+to m081, and the rows were committed before any of them ran.
+
+.. code-block:: sh
+
+   python3 tools/mutants_draw.py --units sgm --seed 73 --count 8 \
+     --files rtl/tmk_sgm_left.sv,rtl/tmk_sgm_path.sv,rtl/tmk_sgm_prefetch.sv
+   python3 tools/mutants_draw.py --units vagg,hagg --seed 73 --count 2 \
+     --files rtl/tmk_vagg_issue.sv,rtl/tmk_hagg_slot.sv \
+     --lines rtl/tmk_vagg_issue.sv:20,58-60,126 \
+     --lines rtl/tmk_hagg_slot.sv:22,60-62,152,194
+
+The first draw took four control and four data lines out of 89 and 74
+candidates. ``--lines`` offers only the given lines of a file, here the lines
+that the SGM weight forcing changed in ``tmk_vagg_issue`` and ``tmk_hagg_slot``
+(``git diff a43d09b 379369f``). Only one of them has a fault in the operator
+list, the weight register of ``tmk_vagg_issue``, so the second draw gave one
+row instead of two. The line counts as control because it reads
+``sgm_enable_i``, but its only fault changes the weight of a phantom column
+from 0 to all ones. The SGM selection itself (``sgm_enable_i ? CentreWeight :
+weight_i``) and the line of ``tmk_hagg_slot`` that forces the centre weight
+have no operator that applies, so no row reaches them. The draw adds ``sgm`` to
+the units of ``tools/mutants_draw.py``, so a draw over every unit picks other
+lines for a given seed than before. The rows in the table do not change.
+
+The rows were run with ``MUTANT_ROWS="m073 m074 m075 m076 m077 m078 m079 m080
+m081" MUTANT_JOBS=2 make mutants``, which took 165 s. The time is the wall time
+of each row, two rows side by side on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line and fault
+     - Test
+     - Result
+     - Time
+   * - m073
+     - ``tmk_sgm_path.sv:140``, last group of a pixel ``==`` turned into ``!=``
+     - ``unit-sgm``
+     - killed (raster-order assertion of ``tmk_sgm_path``)
+     - 35 s
+   * - m074
+     - ``tmk_sgm_path.sv:290``, the upper-neighbour test ``l < Lanes - 1`` inverted
+     - ``unit-sgm``
+     - killed (MISMATCH of ``tb_sgm`` at pixel (0, 1))
+     - 31 s
+   * - m075
+     - ``tmk_sgm_left.sv:133``, stage valid bits reset to all ones
+     - ``unit-sgm``
+     - killed (path-valid assertion of ``tmk_sgm``)
+     - 31 s
+   * - m076
+     - ``tmk_sgm_path.sv:377``, running group minimum ``||`` turned into ``&&``
+     - ``unit-sgm``
+     - killed (MISMATCH of ``tb_sgm`` at pixel (1, 1))
+     - 44 s
+   * - m077
+     - ``tmk_sgm_path.sv:347``, the cost subtracted from L_r instead of added
+     - ``unit-sgm``
+     - killed (bound assertion on S in ``tmk_sgm``)
+     - 38 s
+   * - m078
+     - ``tmk_sgm_left.sv:120``, hold counter counting up
+     - ``unit-sgm``
+     - killed (hold assertion of ``tmk_sgm_left``)
+     - 30 s
+   * - m079
+     - ``tmk_sgm_prefetch.sv:119``, write credit reset to all ones
+     - ``unit-sgm``
+     - killed (read-order assertion of ``tmk_sgm_path``)
+     - 29 s
+   * - m080
+     - ``tmk_sgm_path.sv:175``, row counter counting down
+     - ``unit-sgm``
+     - killed (raster-order assertion of ``tmk_sgm_path``)
+     - 27 s
+   * - m081
+     - ``tmk_vagg_issue.sv:126``, phantom weight ``'0`` turned into ``'1``
+     - ``unit-agg``
+     - killed (MISMATCH of ``tb_agg`` on Sv at output (129, 1))
+     - 39 s
+
+Six of the rows are stopped by an assertion in the design before the testbench
+compares anything. We ran the same builds by hand with ``+verilator+noassert``
+on seed 5. For m073, m077, m078 and m079, ``tb_sgm`` then reports a MISMATCH in
+the first frame that has one. m075 and m080 pass there, and on seed 1213, so
+only the assertions kill them. Under m075 the left path marks a few stages
+valid after reset. That valid is read only by an assertion of ``tmk_sgm``, and
+we expect the state it writes to be replaced before a pixel reads it, because
+the first pixel of a row starts from C. Under m080 the row count never equals
+the last row, so the last row also writes its path vectors, which no later row
+reads. Neither was proved equivalent at the outputs.
 
 Refactoring and layout carry
 ============================

@@ -141,7 +141,7 @@ reset settings shows the whole-frame rate with them on).
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | 23 targets, all unbounded: the read tracker at sixteen IDs; the line-buffer ring at 3x5 pixels on 4 banks, at 2x9 pixels on 8 banks with reach 3, and in the aggregation ring's shape (row pad 0, frame pad equal to the reach) at 2x9 pixels on 8 banks with reach 3 and any pixel period from 2 to 8, with its frame bound at the aggregation ring's own 32 banks and reach 15; nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, m024 at a reduced size); the frame-end fault of `tmk_post_write` proved equivalent by a SymbiYosys miter | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 58 rows: 43 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone) | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
+| Mutant table of deliberate test bugs | 67 rows: 52 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone); m073 to m081 from a run of those rows alone on this tree (test plan, section "Mutants") | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
 | Whole design after synthesis, shipping configuration | 1,449,516 cells in all and 544,521 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,219 um2 with the RAM macros (before buffering); 585 s with two runs at a time beside three layouts, peak 5.3 GB | none | `make synth` (be8f5de) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 endpoints failing | 0 | `make synth` (be8f5de) |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (be8f5de) |
