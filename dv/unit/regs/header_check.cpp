@@ -17,8 +17,8 @@ static_assert((TMK_UNIQUENESS_RATIO_MASK | TMK_UNIQUENESS_FLOOR_MASK) == TMK_UNI
 
 static_assert((TMK_SGM_CTRL_MODE | TMK_SGM_CTRL_P1_MASK | TMK_SGM_CTRL_P2_MASK) == TMK_SGM_CTRL_MASK,
               "SGM_CTRL fields");
-static_assert(((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P1_MASK) >> TMK_SGM_CTRL_P1_SHIFT) == 2u &&
-                  ((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P2_MASK) >> TMK_SGM_CTRL_P2_SHIFT) == 8u &&
+static_assert(((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P1_MASK) >> TMK_SGM_CTRL_P1_SHIFT) == 0u &&
+                  ((TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_P2_MASK) >> TMK_SGM_CTRL_P2_SHIFT) == 2u &&
                   (TMK_SGM_CTRL_RESET & TMK_SGM_CTRL_MODE) == 0u,
               "SGM_CTRL reset penalties and mode");
 
