@@ -28,8 +28,9 @@ Units and streams
                                                         | column packets
                                                         v
                        tmk_vagg --vertical groups--> tmk_hagg
-                       --horizontal groups--> tmk_sel --left and right
-                       results--> tmk_post --> AXI AW/W/B
+                       --horizontal groups--> tmk_sgm --horizontal groups-->
+                       tmk_sel --left and right results--> tmk_post
+                       --> AXI AW/W/B
 
 A producer holds valid and its payload until ready, and a consumer may hold
 ready low at any time.
@@ -94,8 +95,8 @@ ready low at any time.
      - 16 disparities of one column step
    * - horizontal groups
      - ``tmk_hgroup_t``
-     - ``tmk_hagg``
-     - ``tmk_sel``
+     - ``tmk_hagg``, ``tmk_sgm``
+     - ``tmk_sgm``, ``tmk_sel``
      - 16 disparities of one output pixel
    * - left results
      - ``tmk_left_res_t``
@@ -150,6 +151,11 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
      - the input register ``tmk_hagg_slot``, seventeen ``tmk_hagg_lane``
        (sixteen lanes and the total-weight lane), and the output stage
        ``tmk_hagg_out`` with a ``tmk_credit_fifo``
+   * - ``tmk_sgm``
+     - the left path ``tmk_sgm_left`` and three ``tmk_sgm_path`` for the
+       upper paths, each with its own path memories, beside the ASW skid
+       buffer, the sum and the output stage with a ``tmk_credit_fifo`` (see
+       `Semi-global mode`_)
    * - ``tmk_sel``
      - the input register and candidate masks ``tmk_sel_head``,
        ``tmk_sel_tree`` for the four lowest costs of each group, the merge
@@ -438,6 +444,248 @@ end is slower, for example 2.005 at ``W = 1280`` and 2.375 at ``W = 16``.
 ``tmk_sel`` and ``tmk_post`` also hold the engine off now and then at these
 level counts, so the engine runs slightly slower than one pixel per period
 there.
+
+Semi-global mode
+================
+
+In SGM mode (``cfg.sgm_enable``) the block matches with four path costs
+instead of the weighted window. The mode, ``P1`` and ``P2`` are shadowed, so a
+frame runs in one mode from its start to its end, and every unit before
+``tmk_vagg`` and after ``tmk_sel`` works the same in both modes. The
+interface specification, section "Semi-global mode", defines ``C``, ``L_r``,
+``M_r`` and ``S``. This section explains how the three changed units and the
+new ``tmk_sgm`` produce them.
+
+Cost through the aggregation units
+----------------------------------
+
+In SGM mode the cost of a pixel is its own census cost ``C(x, y, d)``, at
+most 24, with no weight. ``tmk_vagg`` and ``tmk_hagg`` already form it. Each
+vertical lane sums the window rows under their weight codes, and row index 15
+is the centre row, so in SGM mode the vertical codes of every step are forced
+to code 1 at index 15 and 0 elsewhere. Code 1 weighs 1, so a lane emits
+``V(x, y, d) = C(x, y, d)``. The horizontal codes are forced the same way,
+code 1 at column index 15 and 0 elsewhere, and ``tmk_hagg`` emits
+``H(x, y, d) = V(x, y, d) = C(x, y, d)`` for its output pixel. The cost ``N``
+of a right column left of column 0 comes out of the lanes as in ASW mode.
+
+Nothing else in the two units changes, so the stream out of ``tmk_hagg`` keeps
+its order, its phantom steps at the frame end and the drop of the 15 outputs
+of row -1. Only ``hsum`` changes meaning (at most 24, the bits above
+``CostWidth`` zero), and ``total_weight`` carries 1, which ``tmk_sgm``
+replaces.
+
+The sum unit
+------------
+
+``tmk_sgm`` sits between ``tmk_hagg`` and ``tmk_sel`` and holds one module per
+path and the sum:
+
+.. code-block:: text
+
+   tmk_hagg --horizontal groups--> tmk_sgm --horizontal groups--> tmk_sel
+
+   tmk_sgm:  ASW: skid buffer ----------------------------------------+
+             SGM: input register --take--> tmk_sgm_left  (path 0) --+ |
+                        |           +----> tmk_sgm_path  (path 1) --+ |
+                        |           +----> tmk_sgm_path  (path 2) --+ |
+                        |           +----> tmk_sgm_path  (path 3) --+ |
+                        |                                           v v
+                        +--side fields, 8 stages--> sum --> output FIFO --> out
+
+In ASW mode every group goes through a ``tmk_skid`` with all its fields
+unchanged, one cycle later, and the path modules do nothing. Their memories
+are not touched.
+
+In SGM mode a group waits in the input register, which keeps the 16 costs and
+the position, until the output FIFO holds a credit for it and every path
+module raises ``ready_o``. All four paths then take it in the same cycle
+(``take``). Each returns the 16 path costs ``L_r`` of that group exactly
+``SgmPathLatency`` (8) cycles later, and ``tmk_sgm`` adds the four vectors
+into the output FIFO as ``S``, zero-extended to ``hsum``, with
+``total_weight`` set to ``SgmTotalWeight`` (512). The side fields travel
+beside the paths in an 8-stage shift register. The FIFO is the
+``tmk_credit_fifo`` of the aggregation units, two entries deeper than the
+latency, and a group is taken only against a free entry. A stall at
+``tmk_sel`` therefore stops the takes and never a path, so the recurrences
+and the memory schedules below never have to stop in the middle of a pixel.
+``frame_start`` and ``frame_abort`` empty the input register, the FIFO and
+every path module.
+
+Each path keeps the recurrence of the specification::
+
+    A_r(p, d) = min(L_r(q, d), L_r(q, d-1) + P1, L_r(q, d+1) + P1)
+    L_r(p, d) = C(p, d) + min(A_r(p, d) - M_r(q), P2)
+
+with ``q`` the predecessor of ``p`` on path ``r``. Path 0 comes from the left
+neighbour ``(x-1, y)``, path 1 from the upper left ``(x-1, y-1)``, path 2 from
+above ``(x, y-1)`` and path 3 from the upper right ``(x+1, y-1)``. Where ``q``
+lies outside the frame the path starts again from ``L_r = C``, which is column
+0 for paths 0 and 1, column ``W-1`` for path 3 and row 0 for paths 1 to 3. No
+storage is cleared between frames for that reason. ``A_r`` is never below
+``M_r(q)``, so every ``L_r`` lies in 0 to 151 and fits ``sgm_path_t`` (8
+bits), and ``S`` is at most 604. Both bounds carry assertions. Group ``g``
+needs lanes ``-1`` and ``16`` of the predecessor's vector too, that is lane 15
+of group ``g-1`` and lane 0 of group ``g+1``.
+
+The left path
+-------------
+
+The predecessor of path 0 is the previous pixel of the stream. At 128 levels
+its last group is taken in the cycle before the first group of the current
+pixel, but ``L_0(p, d)`` needs ``M_0(p-1)``, the minimum over all groups of
+``p-1``. We break this loop exactly. Because a minimum commutes with adding a
+constant::
+
+    L_0(p, d) = min(C(p, d) + A_0(p, d) - M_0(p-1), C(p, d) + P2)
+
+and the minimum over ``d`` gives::
+
+    M_0(p) = min(X(p) - M_0(p-1), Y(p) + P2)
+    X(p)   = min over d of (C(p, d) + A_0(p, d))
+    Y(p)   = min over d of C(p, d)
+
+``X`` and ``Y`` need only ``C`` and ``A_0``, so ``tmk_sgm_left`` folds them
+over the groups as they arrive, and the loop through ``M_0`` shrinks to one
+subtraction, one addition and one comparison per pixel.
+
+For example, with four levels, ``P1 = 2`` and ``P2 = 4``, let the previous
+pixel have ``L_0 = (3, 20, 20, 20)``, so ``M_0(p-1) = 3``, and the current
+pixel ``C = (9, 9, 9, 0)``. Then ``A_0 = (3, 5, 20, 20)``, and the direct
+rule gives ``L_0 = (9 + 0, 9 + 2, 9 + 4, 0 + 4) = (9, 11, 13, 4)`` and
+``M_0(p) = 4``. The split form has ``C + A_0 = (12, 14, 29, 20)``, so
+``X = 12`` and ``Y = 0``, and ``min(12 - 3, 0 + 4) = 4``. The clamp at ``P2``
+sets the minimum here, and ``Y`` carries it.
+
+``tmk_sgm_left`` runs each group through fixed stages, counted in cycles after
+its take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - ``A_0`` from the held ``L_0`` of the previous pixel and ``P1``
+   * - 1
+     - ``C + A_0``, and the 16-input minimum trees of ``X`` and ``Y`` start
+   * - 3
+     - ``X`` and ``Y`` folded over the groups of the pixel
+   * - 4
+     - ``M_0`` of the pixel updated from its last group
+   * - 5
+     - ``C + A_0 - M_0(p-1)`` and ``C + P2``
+   * - 6 (``T``)
+     - ``L_0`` formed, registered for the next pixel and sent on
+
+``T = SgmLeftDelay = 6`` is fixed by two bounds, which the specification
+states. First, from the take of the last group of ``p-1`` the chain through
+``A_0``, ``C + A_0``, the minimum trees, the fold, the ``M_0`` update and
+``L_0`` of the first group of ``p`` must finish within ``T + 1`` cycles,
+because that first group is taken one cycle later and forms ``L_0`` at its own
+stage ``T``. That chain is about a dozen 8-bit steps, which the stages above
+spread over six cycles. Second, ``A_0(p, g)`` reads ``L_0(p-1, g+1)``. At
+``G = 8`` group ``g`` of ``p`` is taken 7 cycles after group ``g+1`` of
+``p-1``, whose ``L_0`` appears at stage ``T`` and is registered, so ``T`` can
+be at most 6. A gap in the input only widens both margins.
+
+At fewer than 8 groups a pixel is shorter than this loop. ``tmk_sgm_left``
+then lowers ``ready_o`` after the last group of a pixel, for ``T + 2 - G``
+cycles (``T`` at ``G = 1``), so that every group of the next pixel comes late
+enough for the groups of ``L_0`` it reads. A pixel then takes 8 cycles at 32
+to 112 levels and 7 at 16, against 8 at 128, which the pixel-period rule
+allows, and no throughput target applies there. The path restarts at column 0
+of every row, where no wait is needed.
+
+Path memories
+-------------
+
+The three upper paths read the path vectors of the row above. For each of
+them ``tmk_sgm_path`` keeps one row of vectors and one row of minima
+``M_r`` in ``tmk_ram_sp`` macros, so every access to the row above goes
+through one single-port RAM of each kind per path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Word
+     - Depth at 1280 columns and 128 levels
+     - Address
+   * - Path vectors
+     - two groups of one column, 2 x 16 x 8 = 256 bits
+     - ``MaxWidth * MaxDisp / 32`` = 5,120
+     - ``x * MaxDisp / 32 + g / 2``
+   * - Minima
+     - ``M_r`` of one column, 8 bits
+     - ``MaxWidth`` = 1,280
+     - ``x``
+
+A path reads one group and writes one group per cycle at 128 levels, which a
+single port can serve only with words of two groups. Every macro has a fixed
+read slot and a fixed write slot in alternate cycles, set by a free-running
+parity. Reads are not tied to the groups as they arrive. The module keeps its
+own read position, from ``frame_start`` and the frame's width, height and
+level count, and fills a short prefetch queue that runs ahead of the input in
+raster order. Writes wait in a short write queue for their slot. A gap in the
+input therefore never puts two accesses on one macro in one cycle. Had the
+reads been tied to the arrivals, pixel ``p`` would read in cycles 0, 2, 4 and
+6 and write in 3, 5, 7 and 9, and if ``p+1`` came one cycle late it would read
+its word 1 in cycle 9, on top of the last write of ``p``. ``ready_o`` is high
+only when the prefetch queue holds every word and the minimum that the next
+group in raster order needs, lane 0 of the next group included, and the write
+queue has room, so a group once taken never waits for the memory.
+
+The reads run ahead, so they must never see a word that the current row has
+already replaced. The three paths read different columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Pixel ``x`` reads column
+     - Pixel ``x`` writes column
+     - Why the read comes first
+   * - 1
+     - ``x - 1``
+     - ``x``
+     - The vector of column ``x`` waits in a one-vector buffer until pixel
+       ``x + 1`` has read column ``x`` of the row above
+   * - 2
+     - ``x``
+     - ``x``
+     - The pixel reads its column before it can form the vector it writes
+   * - 3
+     - ``x + 1``
+     - ``x``
+     - Pixel ``x - 1`` read column ``x`` before pixel ``x`` was taken
+
+Path 1 is the only one that writes a column that a later pixel of the same row
+still has to read, which is why it holds one vector back. Without the buffer,
+pixel 5 would overwrite column 5 of row ``y-1`` with its own vector for row
+``y``, and pixel 6 would then read row ``y`` in place of the row above. The
+held vector is written once the read of column ``x`` has left the prefetch
+queue, and the last vector of a row, which no pixel reads, is written at the
+row end. Row 0 reads nothing, and column 0 of path 1 and column ``W-1`` of
+path 3 read nothing either, because each of them starts from ``C``. In the
+other direction, a word of row ``y-1`` is written about a row before row ``y``
+reads it, far more than the prefetch runs ahead.
+
+Each path module asserts that no read returns a word whose write of the row
+above is still queued and that no write replaces a word before its read, and a
+small proof checks the same order at a reduced size (see the test plan,
+section "Formal proofs").
+
+Selection in SGM mode
+---------------------
+
+``tmk_sel`` gets ``S`` in ``hsum`` and 512 in ``total_weight`` and needs no
+change. With ``Wt = 512`` the right view has ``e = 9`` and
+``r = 2^18 / 512 = 512``, so ``Hn = (S * 512) >> 9 = S`` and the right view
+compares ``S`` itself, as the specification requires. The margin test
+``512 (C2 - C1) < f Wt`` becomes ``C2 - C1 < f``, a floor in units of ``S``.
+The winner, the second cost, refinement and confidence work on ``S`` as on
+``H``. ``S`` is at most 604, far inside the widths of ``H`` and ``Hn``.
 
 Known limits
 ============
