@@ -2,7 +2,7 @@
 Temuka-SDE design
 =====================
 
-Temuka-SDE is eleven units joined by valid/ready streams, and from the mesh on
+Temuka-SDE is twelve units joined by valid/ready streams, and from the mesh on
 every stream runs in raster order of output pixels. ``tmk_top`` instantiates
 and wires the units and the skid buffers between some of them. The
 behaviour at the ports is in the interface specification, and the structs
