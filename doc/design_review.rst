@@ -558,3 +558,81 @@ levels, and a timing margin that only a new layout can confirm.
        +20.0 ps hold at BC after the clock tree, on estimated wires. The run
        was stopped in detailed routing (integration guide, section "Layout
        runs").
+
+Semi-global mode
+================
+
+The plan for SGM mode was reviewed in the same way before its RTL was written,
+by a reader who had only the requirements and the plan with its section on
+semi-global mode. The reader compared the split form of the left-path minimum
+with the direct minimum on 300 random rows at 16, 48 and 128 levels with
+random ``P1`` and ``P2`` and found it exact, with no ``L`` above ``24 + P2``,
+and found that the timing of the left-path loop closes at 8 groups with one or
+two cycles of slack. The five faults below were found, and the plan was fixed
+as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - Path memory of path 2 with words of two groups and reads tied to the
+       arrival of groups. Pixel ``p`` reads in cycles 0, 2, 4 and 6 and
+       writes in 3, 5, 7 and 9. The column of pixel ``p+1`` arrives one cycle
+       late (a cache miss, or the 40-row mesh), so ``p+1`` reads its word 1 in
+       cycle 9 while ``p`` writes its word 3 there. The single-port macro gets
+       two accesses in one cycle and the path vectors are corrupted without a
+       sign. An odd delay collides even without a gap.
+     - high
+     - Every path macro has a fixed read slot and a fixed write slot in
+       alternate cycles. Reads fill a short prefetch queue that runs ahead of
+       the input in raster order, and writes wait in a short queue for their
+       slot. Reading ahead is safe because no write in flight replaces a word
+       that a later read needs. Path 1 holds the vector of column ``x`` until
+       pixel ``x + 1`` has read column ``x`` of the row above.
+     - SGM_TESTS_13
+   * - 14
+     - The path memories banked by column parity, which the plan offered as
+       an equal option. Path 2 reads column ``x`` for groups 0 to 7 and writes
+       column ``x`` a fixed delay later on the same bank, and paths 1 and 3
+       put up to 8 reads and 8 writes on one bank within about 8 cycles.
+     - medium
+     - The option is dropped. The plan keeps the two-group word with fixed
+       slots of row 13.
+     - As row 13
+   * - 15
+     - The plan named only ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sgm`` as
+       changed by the mode, but the margin test and the right view of
+       ``tmk_sel`` change their meaning and ``tmk_regs`` gains the mode and
+       the penalties. A test plan built on that sentence would have run
+       ``tmk_sel`` in ASW mode only.
+     - low
+     - ``tmk_sel`` and ``tmk_regs`` are named as changed units. ``tmk_sel``
+       itself needs no new logic, because ``tmk_sgm`` gives every pixel a
+       total weight of 512, which makes ``Hn = S`` and the margin floor a
+       floor in units of ``S``.
+     - SGM_TESTS_15
+   * - 16
+     - The timing of the left-path loop was stated for the minimum trees
+       only, about 3 cycles, while the chain from the last group of pixel
+       ``p-1`` to ``L_0`` of the first group of ``p`` also forms ``A_0``,
+       ``C + A_0``, the fold over the groups and the ``M_0`` update, about a
+       dozen 8-bit steps.
+     - medium
+     - Both bounds on ``T`` are stated: the chain within ``T + 1`` cycles,
+       and ``T`` at most 6 at 8 groups. ``SgmLeftDelay`` is 6.
+     - SGM_TESTS_16
+   * - 17
+     - The budgets counted four 16-input minimum trees where there are five
+       (``M_1``, ``M_2``, ``M_3``, ``X`` and ``Y``), left the minima out of
+       the path memory, and left out the flops of ``tmk_sgm`` (about 5 kbit)
+       and its ``+P1``, ``C + A`` and ``S`` adders.
+     - low
+     - The budget rows are corrected: 3.96 Mbit of path memory with its
+       minima, five minimum trees, and about 5 kbit of flops.
+     - SGM_TESTS_17
