@@ -1,0 +1,48 @@
+# Access order of the upper-path memories of SGM mode, at 4 columns and 3 rows
+# with 16 to 128 levels: one unbounded proof per path, the covers and the
+# Verilator run, as separate targets so that make formal can take them side by
+# side
+FORMAL_TESTS += formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove
+FORMAL_TESTS += formal-sgm-cover formal-sgm-sim
+
+SGM_PROOF_SIZE := 2 to 4 columns, 1 to 3 rows, 16 to 128 levels
+
+.PHONY: formal-sgm formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-cover
+formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-cover formal-sgm-sim
+
+formal-sgm-above-prove:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_prove sgm.sby prove_above
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_above_prove "path 2, $(SGM_PROOF_SIZE)"
+
+formal-sgm-left-prove:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_left_prove sgm.sby prove_left
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_left_prove "path 1, $(SGM_PROOF_SIZE)"
+
+formal-sgm-right-prove:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_prove sgm.sby prove_right
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_right_prove "path 3, $(SGM_PROOF_SIZE)"
+
+formal-sgm-cover:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_cover sgm.sby cover_above
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_cover "path 2, $(SGM_PROOF_SIZE)"
+
+# The harness checks as concurrent SVA in Verilator, with the assertions of
+# tmk_sgm_path, for each path
+SGM_PROOF_SIM := $(BUILD)/formal/sgm_sim
+SGM_SIM_SOURCES := rtl/tmk_pkg.sv formal/sgm/tmk_sgm_path_proof.sv formal/sgm/tb_sgm_path_proof.sv
+SGM_SIM_FLAGS := --binary --timing --assert -j 2 --x-initial unique --x-assign unique -Wno-fatal \
+	-Wno-lint -Wno-style -y rtl --top-module tb_sgm_path_proof
+
+.PHONY: formal-sgm-sim
+formal-sgm-sim:
+	@mkdir -p $(SGM_PROOF_SIM)
+	@for path in 1 2 3; do \
+	  verilator $(SGM_SIM_FLAGS) -GPath=$$path --Mdir $(SGM_PROOF_SIM)/path$$path -o Vtb \
+	    $(SGM_SIM_SOURCES) > $(SGM_PROOF_SIM)/path$$path.build.log 2>&1 \
+	    || { tail -30 $(SGM_PROOF_SIM)/path$$path.build.log; exit 1; }; \
+	  $(SGM_PROOF_SIM)/path$$path/Vtb +verilator+rand+reset+2 +verilator+seed+1 +tb_seed=1 || exit 1; \
+	done
