@@ -114,8 +114,9 @@ runs alone.
        loop, an undriven or multiply driven net, or an inferred memory over
        4,096 bits
    * - ``make formal``
-     - The SymbiYosys proofs of the read tracker (``formal/rd``) and of the
-       line-buffer ring (``formal/lbuf``), each with a Verilator run of the
+     - The SymbiYosys proofs of the read tracker (``formal/rd``), of the
+       line-buffer ring (``formal/lbuf``) and of the access order of the SGM
+       path memories (``formal/sgm``), each with a Verilator run of the
        same checks as concurrent assertions, the equivalence proofs of the
        mutants that survive their tests and of the frame-end fault of `Frame
        end after both planes`_ (``formal/equiv``). Every proof is
@@ -169,8 +170,9 @@ described in the integration guide, section "Synthesis and layout".
 
    * - Target
      - What it runs
-   * - ``make full-frame``
-     - One 1280 by 800 frame
+   * - ``make full-frame``, ``make full-frame-sgm``
+     - One 1280 by 800 frame, in ASW mode and in SGM mode at P1 = 2 and
+       P2 = 8
    * - ``make model-accuracy``
      - The accuracy measurement on the reference models (see `Targets`_)
    * - ``make model-tuning``
@@ -1888,6 +1890,163 @@ then failed on the bound (R beat 1,459 cycles after START, last rise of
 AWVALID at 1,457), while the check at the rise of ``irq_o`` (1,462) passed.
 ``REC_RD_BURSTS`` caught it too, because the read came from outside the
 block.
+
+SGM mode
+========
+
+In SGM mode the model forms the path sum ``S`` of the specification and runs
+selection, the left-right check and the median on it, so the top-level tests
+compare the planes with the model exactly as in ASW mode. Every test of SGM
+mode needs the feature ``sgm`` and sets ``SGM_CTRL``. The SGM unit ``tmk_sgm``
+also has a testbench of its own, because its path memories and the left-path
+loop have cases that a whole frame reaches only by chance.
+
+Top-level tests
+---------------
+
+The harness has four additions for SGM mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--set SGM_CTRL=random``
+     - SGM mode, with P1 and P2 drawn from the seed for each frame. A third
+       of the draws of each penalty take 0 or 127
+   * - ``--scene top``
+     - Random luma whose right view is the left view moved by ``ndisp - 1``
+       columns, so that most winners lie at the top level
+   * - ``--expect-top-level``
+     - Every frame must have a valid output pixel whose winner is
+       ``ndisp - 1``
+   * - ``--write-pending REGISTER``
+     - With ``--back-to-back``, the named registers keep the running frame's
+       value until the next START is pending and are only then written with
+       the next frame's, so the pending frame must launch with the new value
+
+``--expect-gray`` also knows SGM mode. In a uniform gray frame every ``C`` is
+0 for ``d <= x`` and ``N`` beyond, so paths 2 and 3 are 0 at every candidate,
+path 0 climbs one level a column from column 0, and path 1 from column
+``max(0, x - y)``, each step costing ``min(N, P1)`` and at most ``P2``. The
+harness works out ``C2 = S(x, y, 2)`` from that and checks every pixel, its
+confidence included, against the uniqueness and margin rules with
+``Wt = 512``.
+
+The SGM rows of ``dv/tests/list`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``sgm_16x16_d16``, ``sgm_16x16_d128_random``,
+       ``sgm_48x32_d32_random``, ``sgm_96x48_d64_random``,
+       ``sgm_160x32_d128_random``
+     - Frames of 16 to 128 levels from 16 by 16 up, several scenes, random
+       penalties, random memory timing in the last
+   * - ``sgm_penalty_ends``, ``sgm_p1_above_p2``
+     - P1 and P2 at 0 and 127 in all four pairs and in between, and P1 above
+       P2, which the specification allows
+   * - ``sgm_largest_costs``
+     - 24 census points and P2 = 127 on a periodic scene, so path costs reach
+       their bound of 151
+   * - ``sgm_widest_rows``, ``sgm_tallest_columns``
+     - A 1280-column row, the whole depth of the path memories, and 800 rows
+       of 16 columns, so that every path restarts at its edge columns many
+       times
+   * - ``sgm_gray_uniform``
+     - Gray frames at four penalty pairs with the uniqueness test and a
+       margin floor of 7, checked pixel by pixel with ``--expect-gray``
+   * - ``sgm_top_of_range_d128``, ``sgm_top_of_range_d16``,
+       ``sgm_left_edge_d128``
+     - Winners at ``ndisp - 1`` (``--expect-top-level``) and candidates that
+       reach left of column 0
+   * - ``sgm_full_post``, ``sgm_reset_configuration``,
+       ``sgm_refine_parabola``, ``sgm_lr_threshold_zero_d128``
+     - The left-right check, median, uniqueness and margin tests with
+       ``--expect-unique ratio,margin``, refinement with ``--refine-check``
+       and confidence, all on ``S``
+   * - ``sgm_mesh_radial``, ``sgm_mesh_cache_pressure``
+     - Real meshes, and the tile cache with every read ID in flight
+       (``--r-latency 800``), so that ``tmk_sgm`` takes its groups with
+       irregular gaps
+   * - ``sgm_abort_mid_frame``, ``sgm_err_read_pending``,
+       ``sgm_err_write_decerr``, ``sgm_reset_port_mid_frame``,
+       ``sgm_reset_abort_w_owed``
+     - Aborts while source rows are still read, AXI errors and resets in
+       mid-frame, each followed by a compared frame, so that nothing of the
+       path memories survives into the next frame
+   * - ``sgm_mode_switch_b2b``
+     - ASW, SGM, SGM with P1 above P2 and ASW again, back to back with new
+       sizes, ``SGM_CTRL`` written only once the next START is pending
+   * - ``sgm_random_draw_301``, ``sgm_random_draw_302``,
+       ``sgm_random_draw_303_w192_d128``
+     - Size, range, scene, meshes and registers drawn from the seed as in
+       `Random draws`_, in SGM mode with random penalties
+   * - ``sgm_throughput_identity``, ``sgm_throughput_vertical``
+     - The two throughput strips of `Targets`_ in SGM mode, against the same
+       limits of 8.5 and 10 cycles per pixel
+
+Unit testbench of the SGM unit
+------------------------------
+
+``make unit-sgm`` runs ``tb_sgm`` (``dv/unit/sgm``) on ``tmk_sgm`` at the
+shipping configuration with seeds 5 and 1213. The testbench draws the costs of
+each frame itself, gives them to the reference model through DPI, and expects
+every output group, in order, to carry ``S`` of the model in ``hsum``, 512 in
+``total_weight`` and every other field of its input group. In ASW mode it
+expects every group unchanged. A frame fails on a wrong group, a missing or
+extra group, a valid output outside a frame, and a watchdog of 16 cycles a
+group. Each seed runs the frame list below with its own costs, penalties and
+pacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - What they check
+   * - ``sgm_full_rate_*``, ``asw_full_rate_256``
+     - At 128 levels with the input always valid and the output always
+       ready, every group of the rows after the first is taken within one
+       cycle a group plus 8 cycles, across 1280 columns once
+   * - ``sgm_rate_g*``, ``sgm_narrow_1280``
+     - Full rate below eight groups, where the unit may hold groups off. The
+       rate is printed and has no limit
+   * - ``sgm_g*``, ``random_*``
+     - Every group count from 1 to 8 and random shapes, modes, penalties and
+       pacing
+   * - ``sgm_p0_p0``, ``sgm_p127_p127``, ``sgm_p127_p0``, ``sgm_p0_p127``,
+       ``sgm_p1_above_p2``, ``sgm_large_sums``, ``sgm_sum_bound``
+     - Penalties at their ends, P1 above P2, and cost patterns that drive
+       ``S`` above 255, above 511 and to its bound
+   * - ``sgm_pixel_gap_*``, ``sgm_periodic_gap_*``
+     - One idle input cycle after every pixel, or after a fixed number of
+       groups, the case of design review row 13
+   * - ``sgm_stall_*``, ``sgm_gaps_bursty``, ``sgm_height_16``
+     - Long output stalls that fill the output FIFO, input bursts and a
+       taller frame
+   * - ``asw_g1``, ``asw_g5``, ``asw_g8``
+     - The ASW pass-through, which must keep a fixed latency while the
+       output is ready
+   * - ``mode_*``
+     - Mode and size changes, each frame launched in the cycle after the
+       last output of the frame before
+   * - ``after_abort_*``
+     - An abort between two groups of one pixel, with the input idle or
+       offering the next group in the abort cycle, each followed by a
+       compared frame
+   * - reset frames
+     - A reset in mid-frame between clock edges, and a frame launched in the
+       first cycle after it
+
+Concurrent assertions of the testbench check that ``group_o`` is held while
+stalled, that every valid and ready output is low in reset (also in
+mid-cycle, right after an asynchronous reset), and that ``group_ready_o``
+does not move when ``group_valid_i`` is flipped in mid-cycle. A run fails
+unless the expected sums reached above 255, above 511 and the bound. The
+assertions of ``tmk_sgm`` and its path modules run in every frame, among them
+the read-before-write order of each path memory.
 
 Random draws
 ============
