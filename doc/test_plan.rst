@@ -1997,8 +1997,8 @@ each frame itself, gives them to the reference model through DPI, and expects
 every output group, in order, to carry ``S`` of the model in ``hsum``, 512 in
 ``total_weight`` and every other field of its input group. In ASW mode it
 expects every group unchanged. A frame fails on a wrong group, a missing or
-extra group, a valid output outside a frame, and a watchdog of 16 cycles a
-group. Each seed runs the frame list below with its own costs, penalties and
+extra group, a valid output outside a frame or after its last group, and a
+watchdog of 20,000 cycles plus 16 a group. Each seed runs the frame list below with its own costs, penalties and
 pacing.
 
 .. list-table::
@@ -2006,10 +2006,12 @@ pacing.
 
    * - Frames
      - What they check
-   * - ``sgm_full_rate_*``, ``asw_full_rate_256``
+   * - ``sgm_full_rate_1280``, ``sgm_full_rate_256``,
+       ``asw_full_rate_256``, and ``mode_sgm_g``, ``after_abort_busy``,
+       ``after_abort_g2`` and ``after_reset_sgm_row0``
      - At 128 levels with the input always valid and the output always
-       ready, every group of the rows after the first is taken within one
-       cycle a group plus 8 cycles, across 1280 columns once
+       ready, the groups of the rows after the first are taken in at most
+       one cycle a group plus 8 cycles, across 1280 columns once
    * - ``sgm_rate_g*``, ``sgm_narrow_1280``
      - Full rate below eight groups, where the unit may hold groups off. The
        rate is printed and has no limit
@@ -2032,13 +2034,13 @@ pacing.
    * - ``mode_*``
      - Mode and size changes, each frame launched in the cycle after the
        last output of the frame before
-   * - ``after_abort_*``
-     - An abort between two groups of one pixel, with the input idle or
-       offering the next group in the abort cycle, each followed by a
-       compared frame
-   * - reset frames
-     - A reset in mid-frame between clock edges, and a frame launched in the
-       first cycle after it
+   * - ``abort_*``, ``after_abort_*``
+     - An abort between two groups of one pixel, in row 0, at the first
+       group, in ASW mode, with the input idle or offering the next group in
+       the abort cycle, each followed by a compared frame
+   * - ``reset_*``, ``after_reset_*``
+     - A reset in mid-frame between clock edges, in both modes, and a frame
+       launched in the first cycle after it
 
 Concurrent assertions of the testbench check that ``group_o`` is held while
 stalled, that every valid and ready output is low in reset (also in

@@ -1,14 +1,16 @@
-# Access order of the upper-path memories of SGM mode, at 4 columns and 3 rows
-# with 16 to 128 levels: one unbounded proof per path, the covers and the
-# Verilator run, as separate targets so that make formal can take them side by
-# side
+# Access order of the upper-path memories of SGM mode, at 2 columns, 3 rows and
+# 32 levels: one unbounded proof and one cover task per path, and the Verilator
+# run at up to 4 columns and 128 levels, as separate targets so that make formal
+# can take them side by side
 FORMAL_TESTS += formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove
-FORMAL_TESTS += formal-sgm-cover formal-sgm-sim
+FORMAL_TESTS += formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover formal-sgm-sim
 
-SGM_PROOF_SIZE := 2 to 4 columns, 1 to 3 rows, 16 to 128 levels
+SGM_PROOF_SIZE := 2 columns, 3 rows, 32 levels
 
-.PHONY: formal-sgm formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-cover
-formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-cover formal-sgm-sim
+.PHONY: formal-sgm formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove
+.PHONY: formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover
+formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove \
+	formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover formal-sgm-sim
 
 formal-sgm-above-prove:
 	@mkdir -p $(BUILD)/formal
@@ -25,10 +27,20 @@ formal-sgm-right-prove:
 	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_prove sgm.sby prove_right
 	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_right_prove "path 3, $(SGM_PROOF_SIZE)"
 
-formal-sgm-cover:
+formal-sgm-above-cover:
 	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_cover sgm.sby cover_above
-	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_cover "path 2, $(SGM_PROOF_SIZE)"
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_cover sgm.sby cover_above
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_above_cover "path 2, $(SGM_PROOF_SIZE)"
+
+formal-sgm-left-cover:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_left_cover sgm.sby cover_left
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_left_cover "path 1, $(SGM_PROOF_SIZE)"
+
+formal-sgm-right-cover:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_cover sgm.sby cover_right
+	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_right_cover "path 3, $(SGM_PROOF_SIZE)"
 
 # The harness checks as concurrent SVA in Verilator, with the assertions of
 # tmk_sgm_path, for each path

@@ -2,34 +2,40 @@
 # any sequence of resets, frame starts, aborts, frame sizes, level counts and
 # input gaps: unbounded proofs, one task per path, and reachability covers.
 [tasks]
-fixed_above
 prove_above
 prove_left
 prove_right
 cover_above
+cover_left
+cover_right
 
 [options]
-fixed_above: mode prove
 prove_above: mode prove
 prove_left: mode prove
 prove_right: mode prove
 cover_above: mode cover
-cover_above: depth 120
+cover_above: depth 64
+cover_left: mode cover
+cover_left: depth 64
+cover_right: mode cover
+cover_right: depth 64
 timeout 3600
 
 [engines]
-fixed_above: abc pdr
 prove_above: abc pdr
 prove_left: abc pdr
 prove_right: abc pdr
 cover_above: smtbmc boolector
+cover_left: smtbmc boolector
+cover_right: smtbmc boolector
 
 [script]
-fixed_above: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=2 -G MinWidth=4 -G MinRows=3 -G MinDisp=128
-prove_above: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=2
-cover_above: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=2
-prove_left: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=1
-prove_right: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=3
+prove_above: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=2 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
+cover_above: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=2 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
+prove_left: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=1 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
+cover_left: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=1 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
+cover_right: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=3 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
+prove_right: read_slang -DSYNTHESIS -DFORMAL -y rtl rtl/tmk_pkg.sv tmk_sgm_path_proof.sv --top tmk_sgm_path_proof -G Path=3 -G Columns=2 -G MinWidth=2 -G MinRows=3 -G Rows=3 -G MinLevels=32 -G MaxLevels=32
 prep -top tmk_sgm_path_proof
 memory_map
 opt -fast

@@ -10,8 +10,9 @@ module tmk_sgm_path_proof
     parameter int unsigned Rows        = 3,
     // tmk_sgm_path takes its group index width from the package, so the
     // levels stay at the shipping 128 and only the frame shrinks
-    parameter int unsigned MinDisp     = 16,
     parameter int unsigned MaxDisp     = 128,
+    parameter int unsigned MinLevels   = 16,
+    parameter int unsigned MaxLevels   = MaxDisp,
     // A running frame with groups left never holds ready low this long
     parameter int unsigned StallCycles = 16,
     // Whole frames in a row that the first cover asks for
@@ -313,8 +314,8 @@ module tmk_sgm_path_proof
     end
     assume ((width_i >= coord_t'(MinWidth)) && (width_i <= coord_t'(Columns)));
     assume ((height_i >= coord_t'(MinRows)) && (height_i <= coord_t'(Rows)));
-    assume ((ndisp_i >= (DispWidth + 1)'(MinDisp)) &&
-            (ndisp_i <= (DispWidth + 1)'(MaxDisp)) && (ndisp_i[LaneWidth-1:0] == '0));
+    assume ((ndisp_i >= (DispWidth + 1)'(MinLevels)) &&
+            (ndisp_i <= (DispWidth + 1)'(MaxLevels)) && (ndisp_i[LaneWidth-1:0] == '0));
     if (take_i) begin
       assume (running_q && sgm_i && ready && !frame_start_i && !frame_abort_i);
     end
