@@ -2258,17 +2258,50 @@ from its log in any build.
      - port
      - ``regs_overrun_pending``
 
+SGM bins
+--------
+
+``sgm_cover``, in the same module, reads the signals of ``tmk_sgm`` and its
+path modules inside ``tmk_top``. These are internal facts that the ports
+cannot show, and they are sampled in every harness build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Hit when
+   * - ``frame_mode.asw``, ``frame_mode.sgm``
+     - The last group of a frame leaves ``tmk_sgm`` in that mode
+   * - ``start_column_first.seen``, ``start_column_last.seen``,
+       ``start_row_first.seen``
+     - The first group of a pixel in column 0, in column ``W-1`` or in row 0
+       is taken, where paths start again from ``C``
+   * - ``left_back_to_back.seen``
+     - The first group of a pixel other than column 0 is taken in the cycle
+       after the last group of the pixel before, the tightest case of the
+       left-path loop
+   * - ``prefetch_queue_full`` ``path1``, ``path2``, ``path3``
+     - The prefetch queue of that upper path becomes full
+   * - ``write_queue_full`` ``path1``, ``path2``, ``path3``
+     - The write queue of that upper path becomes full
+
+All twelve bins are in ``dv/coverage/cover_bins.txt``, so ``make coverage``
+fails when the SGM rows of the list leave one empty. Which tests reach them
+has not been read from a coverage run yet.
+
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the two blocks where ordering and ownership
-matter most, the read tracker at its shipping size and the line-buffer ring at
-three small ones and, for one property, at the aggregation ring's own size,
+``make formal`` runs SymbiYosys on the three blocks where ordering and
+ownership matter most, the read tracker at its shipping size, the line-buffer
+ring at three small ones and, for one property, at the aggregation ring's own
+size, and the path memories of SGM mode at a small frame,
 and eqy on the mutant table rows that survive their tests (one
 of them still as a SymbiYosys miter). A SymbiYosys miter also takes the
 frame-end fault of `Frame end after both planes`_. Every proof is unbounded. A
 proof that ends undecided or runs past its time limit fails the target. The
-prove and cover targets of ``formal/rd`` and ``formal/lbuf`` then print the
+prove and cover targets of ``formal/rd``, ``formal/lbuf`` and ``formal/sgm``
+then print the
 engine, the result and, for a cover task, the step at which each cover was
 reached. ``tools/sby_result.py`` reads these from the status and log that sby
 wrote for that run, and the target fails if they cannot be read.
@@ -2338,6 +2371,24 @@ wrote for that run, and the target fails if they cannot be read.
      - A frame at pixel period 2 offered words and steps in every cycle ends
        within 180 cycles of its start. Every other assertion is removed
        before the proof.
+   * - ``formal-sgm-above-prove``, ``formal-sgm-left-prove``,
+       ``formal-sgm-right-prove``
+     - ``tmk_sgm_path`` for paths 2, 1 and 3 with memories of 2 columns at the
+       shipping 128 levels, frames of 2 by 3 pixels at 32 levels
+     - abc pdr
+     - Any sequence of resets, frame starts, aborts, ASW and SGM frames and
+       input gaps, with groups taken only while ``ready_o`` is high, in
+       raster order. No read of a path word or a minimum finds its write of
+       the row above still queued, no write replaces a word before the row
+       it serves has read it, every access lies in an SGM frame, inside the
+       frame's columns and the words of its levels, and a running frame
+       never holds ``ready_o`` low for 16 cycles
+   * - ``formal-sgm-above-cover``, ``formal-sgm-left-cover``,
+       ``formal-sgm-right-cover``
+     - the same
+     - smtbmc boolector, steps 0 to 63
+     - Two whole frames, and a whole frame after a frame start or an abort
+       that dropped groups already taken
    * - ``formal-equiv-m022``, ``formal-equiv-m024``, ``formal-equiv-m027``,
        ``formal-equiv-m040``, ``formal-equiv-m041``
      - ``tmk_rd``, ``tmk_cwgt_census`` and ``tmk_hagg`` (its lanes as black
@@ -2390,6 +2441,40 @@ wrote for that run, and the target fails if they cannot be read.
        answered, and for each packer in a frame, that the beats queued and
        not yet claimed follow from the raster position of the next pixel and
        the packer's row and beat index.
+
+The path-memory harness (``formal/sgm/tmk_sgm_path_proof.sv``) drives
+``tmk_sgm_path`` as ``tmk_sgm`` does and watches the ports of its two RAMs. For
+every word and every minimum it keeps one bit, set by a write and cleared by a
+read, and cleared at each frame start. A read must find the bit set and a
+write must find it clear, except in the columns that the path never reads
+(column ``W-1`` of path 1 and column 0 of path 3). Row 0 reads nothing and the
+last row writes nothing, so within a frame every used word sees a write, a
+read, a write and so on, which is the order of the specification. An access in
+the cycle of a frame start belongs to the frame that ends there and is not
+checked. The frame configuration is free at each frame start and held
+otherwise, and the costs and penalties are free in every cycle, because they
+reach only the data path, which Yosys drops with every property reading only
+control.
+
+``tmk_sgm_path`` takes its group index width from the package and stops
+elaboration at any other level count than 128, so the memories keep four words
+a column and only the frame is small. Frames of 2 columns, 3 rows and 32 levels
+(one word a column) are where abc pdr proved every path within minutes: 115 s for path 2, 27 s for path 1 and 22 s for path 3 (``make``
+on a shared machine). Trials of path 2 at 4 columns and 128 levels (16
+minutes), at 2 columns with 32 to 128 levels (9 minutes) and with free frame
+sizes of 2 to 4 columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not
+finish and were stopped, so more than one word a column, odd group counts and frames
+wider than 2 columns are checked only in simulation. ``formal-sgm-sim`` runs
+the same checks as concurrent assertions, with the assertions of
+``tmk_sgm_path``, in Verilator for 300,000 cycles per path at 2 to 4 columns,
+1 to 3 rows and 16 to 128 levels, and the same order is asserted in
+``tmk_sgm_path`` itself in ``unit-sgm`` and every SGM top-level test. Two
+faults planted in a scratch copy show that the checks fire: reads that do not
+wait for the writes of the row above fail the minimum read check at step 3 of
+a bounded run, and path 1 writing its own column at once, without the held
+vector, fails at step 11. In simulation the second also fails
+``formal-sgm-sim`` and the first stops on an assertion of
+``tmk_sgm_prefetch``.
 
 eqy matches the nets of the two copies by name and cuts both at the matched
 nets into partitions, each proved with its inputs shared. It reads the
