@@ -595,7 +595,15 @@ as stated.
        slot. Reading ahead is safe because no write in flight replaces a word
        that a later read needs. Path 1 holds the vector of column ``x`` until
        pixel ``x + 1`` has read column ``x`` of the row above.
-     - SGM_TESTS_13
+     - ``formal-sgm-above-prove``, ``formal-sgm-left-prove`` and
+       ``formal-sgm-right-prove`` (unbounded, frames of 2 by 3 pixels at 32
+       levels) and ``formal-sgm-sim`` (up to 4 columns and 128 levels), which
+       pass. The order assertions of ``tmk_sgm_path`` in ``unit-sgm``, whose
+       ``sgm_pixel_gap_*`` frames leave one idle cycle after every pixel and
+       whose ``sgm_periodic_gap_*`` and random frames leave other gaps, and in
+       the SGM rows of ``dv/tests/list`` (``sgm_mesh_cache_pressure`` and the
+       random memory rows among them). The proof does not cover more than one
+       word a column, which only the simulations reach.
    * - 14
      - The path memories banked by column parity, which the plan offered as
        an equal option. Path 2 reads column ``x`` for groups 0 to 7 and writes
@@ -616,7 +624,12 @@ as stated.
        itself needs no new logic, because ``tmk_sgm`` gives every pixel a
        total weight of 512, which makes ``Hn = S`` and the margin floor a
        floor in units of ``S``.
-     - SGM_TESTS_15
+     - The SGM rows of ``dv/tests/list`` with the margin test, the
+       right view and the left-right check on (``sgm_full_post``,
+       ``sgm_gray_uniform``, ``sgm_lr_threshold_zero_d128``,
+       ``sgm_reset_configuration``), and ``sgm_mode_switch_b2b`` for
+       ``SGM_CTRL`` under a pending START. ``unit-sel`` still runs ASW mode
+       only.
    * - 16
      - The timing of the left-path loop was stated for the minimum trees
        only, about 3 cycles, while the chain from the last group of pixel
@@ -626,7 +639,10 @@ as stated.
      - medium
      - Both bounds on ``T`` are stated: the chain within ``T + 1`` cycles,
        and ``T`` at most 6 at 8 groups. ``SgmLeftDelay`` is 6.
-     - SGM_TESTS_16
+     - ``make synth UNIT=tmk_sgm`` for the timing of the loop, not yet
+       run. ``sgm_throughput_identity`` and ``sgm_throughput_vertical`` for
+       the rate at 128 levels, and the full-rate frames of ``unit-sgm``,
+       which fail when a group of the rows after the first waits.
    * - 17
      - The budgets counted four 16-input minimum trees where there are five
        (``M_1``, ``M_2``, ``M_3``, ``X`` and ``Y``), left the minima out of
@@ -635,4 +651,4 @@ as stated.
      - low
      - The budget rows are corrected: 3.96 Mbit of path memory with its
        minima, five minimum trees, and about 5 kbit of flops.
-     - SGM_TESTS_17
+     - ``make synth UNIT=tmk_sgm`` for the cell count, not yet run.
