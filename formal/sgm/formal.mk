@@ -9,7 +9,7 @@ SGM_PROOF_SIZE := 2 columns, 3 rows, 32 levels
 
 .PHONY: formal-sgm formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove
 .PHONY: formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover
-formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove \
+formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-above-words-prove \
 	formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover formal-sgm-sim
 
 formal-sgm-above-prove:
@@ -26,6 +26,13 @@ formal-sgm-right-prove:
 	@mkdir -p $(BUILD)/formal
 	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_prove sgm.sby prove_right
 	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_right_prove "path 3, $(SGM_PROOF_SIZE)"
+
+# Path 2 at 48 levels, two words a column: about 14 minutes, outside make formal
+.PHONY: formal-sgm-above-words-prove
+formal-sgm-above-words-prove:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_words_prove sgm.sby prove_above_words
+	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_above_words_prove "path 2, 2 columns, 3 rows, 48 levels"
 
 formal-sgm-above-cover:
 	@mkdir -p $(BUILD)/formal
