@@ -462,10 +462,12 @@ Cost through the aggregation units
 In SGM mode the cost of a pixel is its own census cost ``C(x, y, d)``, at
 most 24, with no weight. ``tmk_vagg`` and ``tmk_hagg`` already form it. Each
 vertical lane sums the window rows under their weight codes, and row index 15
-is the centre row, so in SGM mode the vertical codes of every step are forced
-to code 1 at index 15 and 0 elsewhere. Code 1 weighs 1, so a lane emits
-``V(x, y, d) = C(x, y, d)``. The horizontal codes are forced the same way,
-code 1 at column index 15 and 0 elsewhere, and ``tmk_hagg`` emits
+is the centre row, so in SGM mode ``tmk_vagg_issue`` replaces the vertical
+codes of every step by code 1 at index 15 and 0 elsewhere (a phantom step
+still weighs 0). Code 1 weighs 1, so a lane emits
+``V(x, y, d) = C(x, y, d)``. ``tmk_hagg_slot`` replaces the horizontal
+codes the same way, code 1 at column index 15 and 0 elsewhere, and
+``tmk_hagg`` emits
 ``H(x, y, d) = V(x, y, d) = C(x, y, d)`` for its output pixel. The cost ``N``
 of a right column left of column 0 comes out of the lanes as in ASW mode.
 
@@ -574,7 +576,7 @@ its take.
    * - 4
      - ``M_0`` of the pixel updated from its last group
    * - 5
-     - ``C + A_0 - M_0(p-1)`` and ``C + P2``
+     - ``M_0(p-1)`` of the previous pixel subtracted
    * - 6 (``T``)
      - ``L_0`` formed, registered for the next pixel and sent on
 
@@ -624,10 +626,14 @@ through one single-port RAM of each kind per path.
 A path reads one group and writes one group per cycle at 128 levels, which a
 single port can serve only with words of two groups. Every macro has a fixed
 read slot and a fixed write slot in alternate cycles, set by a free-running
-parity. Reads are not tied to the groups as they arrive. The module keeps its
-own read position, from ``frame_start`` and the frame's width, height and
-level count, and fills a short prefetch queue that runs ahead of the input in
-raster order. Writes wait in a short write queue for their slot. A gap in the
+parity. Reads are not tied to the groups as they arrive. ``tmk_sgm_prefetch`` keeps
+its own read position, from ``frame_start`` and the frame's width, height and
+level count, and fills a prefetch queue of three words that runs ahead of the
+input in raster order. A word is written once its last group has formed its
+``L_r``, and the minimum goes into its own RAM with the last word of the
+pixel. Writes wait in a one-entry write queue for their slot, and a group that
+ends a word is never taken in the cycle after another one, so the write slots
+keep up. A gap in the
 input therefore never puts two accesses on one macro in one cycle. Had the
 reads been tied to the arrivals, pixel ``p`` would read in cycles 0, 2, 4 and
 6 and write in 3, 5, 7 and 9, and if ``p+1`` came one cycle late it would read
@@ -663,13 +669,21 @@ already replaced. The three paths read different columns:
 Path 1 is the only one that writes a column that a later pixel of the same row
 still has to read, which is why it holds one vector back. Without the buffer,
 pixel 5 would overwrite column 5 of row ``y-1`` with its own vector for row
-``y``, and pixel 6 would then read row ``y`` in place of the row above. The
-held vector is written once the read of column ``x`` has left the prefetch
-queue, and the last vector of a row, which no pixel reads, is written at the
-row end. Row 0 reads nothing, and column 0 of path 1 and column ``W-1`` of
-path 3 read nothing either, because each of them starts from ``C``. In the
-other direction, a word of row ``y-1`` is written about a row before row ``y``
-reads it, far more than the prefetch runs ahead.
+``y``, and pixel 6 would then read row ``y`` in place of the row above. Pixel
+``x + 1`` writes the held vector of column ``x`` word by word as it forms its
+own words, each after it has taken the word of column ``x`` that it read. The
+vector of column ``W-1``, which no pixel of path 1 reads, is dropped, and so is
+column 0 of path 3. The last row writes nothing, and row 0 reads nothing,
+because every path starts there from ``C``. Column 0 of path 1 and column
+``W-1`` of path 3 read nothing either.
+
+In the other direction, a word of row ``y-1`` is normally written about a row
+before row ``y`` reads it, far more than the prefetch runs ahead. On a narrow
+frame the prefetch can catch up with the writes of the row above, so it also
+counts the words written and the words read. Every path reads the words of the
+row above in the order they were written, and a read of word ``k`` of a column
+waits until every word of that column from ``k`` on has been written, which
+also covers the minimum written with the last word.
 
 Each path module asserts that no read returns a word whose write of the row
 above is still queued and that no write replaces a word before its read, and a
