@@ -639,8 +639,9 @@ reads been tied to the arrivals, pixel ``p`` would read in cycles 0, 2, 4 and
 6 and write in 3, 5, 7 and 9, and if ``p+1`` came one cycle late it would read
 its word 1 in cycle 9, on top of the last write of ``p``. ``ready_o`` is high
 only when the prefetch queue holds every word and the minimum that the next
-group in raster order needs, lane 0 of the next group included, and the write
-queue has room, so a group once taken never waits for the memory.
+group in raster order needs, lane 0 of the next group included, and the word
+that the group may end finds its write slot free, so a group once taken never
+waits for the memory.
 
 The reads run ahead, so they must never see a word that the current row has
 already replaced. The three paths read different columns:
