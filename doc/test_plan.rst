@@ -2784,3 +2784,11 @@ of them brings a request up to the stop limit while all IDs are in flight. Their
 error bursts and ABORT points were chosen from runs of this RTL, and the B
 error needs the harness's ``fan`` mesh, because on the vertical meshes no write
 burst is open while all 16 IDs are in flight.
+
+In SGM mode ``tmk_sel`` is checked only at the top level, through the SGM rows
+of the list, because ``unit-sel`` runs ASW mode only. The two timing bounds of
+the left-path loop are a matter of synthesis timing (``make synth
+UNIT=tmk_sgm``, not yet run), and simulation checks only that no group waits at
+128 levels. The path-memory proofs cover frames of 2 columns at 32 and 48
+levels, and wider frames and more words a column only in simulation (see
+`Formal proofs`_).
