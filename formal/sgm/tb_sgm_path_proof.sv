@@ -155,8 +155,9 @@ module tb_sgm_path_proof #(
     writes = 0;
     done_seen_q = 1'b0;
     repeat (Cycles) @(posedge clk);
-    $display("tb_sgm_path_proof: path %0d, %0d frames ended, %0d with 3 rows, %0d restarts with data, %0d reads, %0d writes",
-             Path, frames, tall_frames, restarts, reads, writes);
+    $display(
+        "tb_sgm_path_proof: path %0d, %0d frames ended, %0d with 3 rows, %0d restarts with data, %0d reads, %0d writes",
+        Path, frames, tall_frames, restarts, reads, writes);
     if (frames < 100 || tall_frames < 20 || restarts < 20 || reads < 1000) begin
       $display("MISMATCH tb_sgm_path_proof: too few frames, restarts or reads to count as a run");
       $fatal(1);

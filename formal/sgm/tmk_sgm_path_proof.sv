@@ -18,18 +18,18 @@ module tmk_sgm_path_proof
     // Whole frames in a row that the first cover asks for
     parameter int unsigned CoverFrames = 2
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           frame_start_i,
-    input logic                           frame_abort_i,
-    input logic                           sgm_i,
-    input coord_t                         width_i,
-    input coord_t                         height_i,
-    input logic           [DispWidth:0]   ndisp_i,
-    input logic                           take_i,
-    input sgm_cost_t      [LaneCount-1:0] cost_i,
-    input logic [SgmPenaltyWidth-1:0]     p1_i,
-    input logic [SgmPenaltyWidth-1:0]     p2_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            frame_start_i,
+    input logic                            frame_abort_i,
+    input logic                            sgm_i,
+    input coord_t                          width_i,
+    input coord_t                          height_i,
+    input logic      [        DispWidth:0] ndisp_i,
+    input logic                            take_i,
+    input sgm_cost_t [      LaneCount-1:0] cost_i,
+    input logic      [SgmPenaltyWidth-1:0] p1_i,
+    input logic      [SgmPenaltyWidth-1:0] p2_i
 );
 
   localparam int unsigned MaxGroups = MaxDisp / LaneCount;
@@ -43,9 +43,9 @@ module tmk_sgm_path_proof
 
   function automatic tmk_cfg_t proof_cfg();
     tmk_cfg_t cfg = TmkDefaultCfg;
-    cfg.MaxWidth = Columns;
+    cfg.MaxWidth  = Columns;
     cfg.MaxHeight = Rows;
-    cfg.MaxDisp = MaxDisp;
+    cfg.MaxDisp   = MaxDisp;
     return cfg;
   endfunction
 
@@ -238,14 +238,18 @@ module tmk_sgm_path_proof
   logic minimum_write_ok;
   logic place_ok;
 
-  assign vector_read_ok = !vector_read || (vector_held_q[vector_word] &&
-      column_read(vector_column));
-  assign vector_write_ok = !vector_write || !vector_held_q[vector_word] ||
-      !column_read(vector_column);
-  assign minimum_read_ok = !minimum_read || (minimum_held_q[minimum_column] &&
-      column_read(minimum_column_wide));
-  assign minimum_write_ok = !minimum_write || !minimum_held_q[minimum_column] ||
-      !column_read(minimum_column_wide);
+  assign vector_read_ok = !vector_read || (vector_held_q[vector_word] && column_read(
+      vector_column
+  ));
+  assign vector_write_ok = !vector_write || !vector_held_q[vector_word] || !column_read(
+      vector_column
+  );
+  assign minimum_read_ok = !minimum_read || (minimum_held_q[minimum_column] && column_read(
+      minimum_column_wide
+  ));
+  assign minimum_write_ok = !minimum_write || !minimum_held_q[minimum_column] || !column_read(
+      minimum_column_wide
+  );
 
   // Every access lies in a frame of SGM mode, inside the frame's columns and
   // the words of its level count
