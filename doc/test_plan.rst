@@ -171,8 +171,8 @@ described in the integration guide, section "Synthesis and layout".
    * - Target
      - What it runs
    * - ``make full-frame``, ``make full-frame-sgm``
-     - One 1280 by 800 frame, in ASW mode and in SGM mode at P1 = 2 and
-       P2 = 8
+     - One 1280 by 800 frame, in ASW mode and in SGM mode at the reset
+       penalties (P1 = 0, P2 = 2)
    * - ``make model-accuracy``
      - The accuracy measurement on the reference models (see `Targets`_)
    * - ``make model-tuning``
@@ -1987,6 +1987,11 @@ The SGM rows of ``dv/tests/list`` are these.
    * - ``sgm_throughput_identity``, ``sgm_throughput_vertical``
      - The two throughput strips of `Targets`_ in SGM mode, against the same
        limits of 8.5 and 10 cycles per pixel
+
+``sgm_reset_port_mid_frame`` and ``sgm_reset_abort_w_owed`` are listed in
+``dv/tests/known_issues.txt``, because the register block still resets
+``SGM_CTRL`` to 0x00080200 where the specification gives 0x00020000, and the
+reset tests read it back after each reset.
 
 Unit testbench of the SGM unit
 ------------------------------
