@@ -114,8 +114,9 @@ runs alone.
        loop, an undriven or multiply driven net, or an inferred memory over
        4,096 bits
    * - ``make formal``
-     - The SymbiYosys proofs of the read tracker (``formal/rd``) and of the
-       line-buffer ring (``formal/lbuf``), each with a Verilator run of the
+     - The SymbiYosys proofs of the read tracker (``formal/rd``), of the
+       line-buffer ring (``formal/lbuf``) and of the access order of the SGM
+       path memories (``formal/sgm``), each with a Verilator run of the
        same checks as concurrent assertions, the equivalence proofs of the
        mutants that survive their tests and of the frame-end fault of `Frame
        end after both planes`_ (``formal/equiv``). Every proof is
@@ -169,8 +170,9 @@ described in the integration guide, section "Synthesis and layout".
 
    * - Target
      - What it runs
-   * - ``make full-frame``
-     - One 1280 by 800 frame
+   * - ``make full-frame``, ``make full-frame-sgm``
+     - One 1280 by 800 frame, in ASW mode and in SGM mode at the reset
+       penalties (P1 = 0, P2 = 2)
    * - ``make model-accuracy``
      - The accuracy measurement on the reference models (see `Targets`_)
    * - ``make model-tuning``
@@ -2079,6 +2081,170 @@ AWVALID at 1,457), while the check at the rise of ``irq_o`` (1,462) passed.
 ``REC_RD_BURSTS`` caught it too, because the read came from outside the
 block.
 
+SGM mode
+========
+
+In SGM mode the model forms the path sum ``S`` of the specification and runs
+selection, the left-right check and the median on it, so the top-level tests
+compare the planes with the model exactly as in ASW mode. Every test of SGM
+mode needs the feature ``sgm`` and sets ``SGM_CTRL``. The SGM unit ``tmk_sgm``
+also has a testbench of its own, because its path memories and the left-path
+loop have cases that a whole frame reaches only by chance.
+
+Top-level tests
+---------------
+
+The harness has four additions for SGM mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--set SGM_CTRL=random``
+     - SGM mode, with P1 and P2 drawn from the seed for each frame. A third
+       of the draws of each penalty take 0 or 127
+   * - ``--scene top``
+     - Random luma whose right view is the left view moved by ``ndisp - 1``
+       columns, so that most winners lie at the top level
+   * - ``--expect-top-level``
+     - Every frame must have a valid output pixel whose winner is
+       ``ndisp - 1``
+   * - ``--write-pending REGISTER``
+     - With ``--back-to-back``, the named registers keep the running frame's
+       value until the next START is pending and are only then written with
+       the next frame's, so the pending frame must launch with the new value
+
+``--expect-gray`` also knows SGM mode. In a uniform gray frame every ``C`` is
+0 for ``d <= x`` and ``N`` beyond, so paths 2 and 3 are 0 at every candidate,
+path 0 climbs one level a column from column 0, and path 1 from column
+``max(0, x - y)``, each step costing ``min(N, P1)`` and at most ``P2``. The
+harness works out ``C2 = S(x, y, 2)`` from that and checks every pixel, its
+confidence included, against the uniqueness and margin rules with
+``Wt = 512``.
+
+The SGM rows of ``dv/tests/list`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``sgm_16x16_d16``, ``sgm_16x16_d128_random``,
+       ``sgm_48x32_d32_random``, ``sgm_96x48_d64_random``,
+       ``sgm_160x32_d128_random``
+     - Frames of 16 to 128 levels from 16 by 16 up, several scenes, random
+       penalties, random memory timing in the last
+   * - ``sgm_penalty_ends``, ``sgm_p1_above_p2``
+     - P1 and P2 at 0 and 127 in all four pairs and in between, and P1 above
+       P2, which the specification allows
+   * - ``sgm_largest_costs``
+     - 24 census points and P2 = 127 on a periodic scene, so path costs reach
+       their bound of 151
+   * - ``sgm_widest_rows``, ``sgm_tallest_columns``
+     - A 1280-column row, the whole depth of the path memories, and 800 rows
+       of 16 columns, so that every path restarts at its edge columns many
+       times
+   * - ``sgm_gray_uniform``
+     - Gray frames at four penalty pairs with the uniqueness test and a
+       margin floor of 7, checked pixel by pixel with ``--expect-gray``
+   * - ``sgm_top_of_range_d128``, ``sgm_top_of_range_d16``,
+       ``sgm_left_edge_d128``
+     - Winners at ``ndisp - 1`` (``--expect-top-level``) and candidates that
+       reach left of column 0
+   * - ``sgm_full_post``, ``sgm_reset_configuration``,
+       ``sgm_refine_parabola``, ``sgm_lr_threshold_zero_d128``
+     - The left-right check, median, uniqueness and margin tests with
+       ``--expect-unique ratio,margin``, refinement with ``--refine-check``
+       and confidence, all on ``S``
+   * - ``sgm_mesh_radial``, ``sgm_mesh_cache_pressure``
+     - Real meshes, and the tile cache with every read ID in flight
+       (``--r-latency 800``), so that ``tmk_sgm`` takes its groups with
+       irregular gaps
+   * - ``sgm_abort_mid_frame``, ``sgm_err_read_pending``,
+       ``sgm_err_write_decerr``, ``sgm_reset_port_mid_frame``,
+       ``sgm_reset_abort_w_owed``
+     - Aborts while source rows are still read, AXI errors and resets in
+       mid-frame, each followed by a compared frame, so that nothing of the
+       path memories survives into the next frame
+   * - ``sgm_mode_switch_b2b``
+     - ASW, SGM, SGM with P1 above P2 and ASW again, back to back with new
+       sizes, ``SGM_CTRL`` written only once the next START is pending
+   * - ``sgm_random_draw_301``, ``sgm_random_draw_302``,
+       ``sgm_random_draw_303_w192_d128``
+     - Size, range, scene, meshes and registers drawn from the seed as in
+       `Random draws`_, in SGM mode with random penalties
+   * - ``sgm_throughput_identity``, ``sgm_throughput_vertical``
+     - The two throughput strips of `Targets`_ in SGM mode, against the same
+       limits of 8.5 and 10 cycles per pixel
+
+``sgm_reset_port_mid_frame`` and ``sgm_reset_abort_w_owed`` are listed in
+``dv/tests/known_issues.txt``, because the register block still resets
+``SGM_CTRL`` to 0x00080200 where the specification gives 0x00020000, and the
+reset tests read it back after each reset.
+
+Unit testbench of the SGM unit
+------------------------------
+
+``make unit-sgm`` runs ``tb_sgm`` (``dv/unit/sgm``) on ``tmk_sgm`` at the
+shipping configuration with seeds 5 and 1213. The testbench draws the costs of
+each frame itself, gives them to the reference model through DPI, and expects
+every output group, in order, to carry ``S`` of the model in ``hsum``, 512 in
+``total_weight`` and every other field of its input group. In ASW mode it
+expects every group unchanged. A frame fails on a wrong group, a missing or
+extra group, a valid output outside a frame or after its last group, and a
+watchdog of 20,000 cycles plus 16 a group. Each seed runs the frame list below with its own costs, penalties and
+pacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - What they check
+   * - ``sgm_full_rate_1280``, ``sgm_full_rate_256``,
+       ``asw_full_rate_256``, and ``mode_sgm_g``, ``after_abort_busy``,
+       ``after_abort_g2`` and ``after_reset_sgm_row0``
+     - At 128 levels with the input always valid and the output always
+       ready, the groups of the rows after the first are taken in at most
+       one cycle a group plus 8 cycles, across 1280 columns once
+   * - ``sgm_rate_g*``, ``sgm_narrow_1280``
+     - Full rate below eight groups, where the unit may hold groups off. The
+       rate is printed and has no limit
+   * - ``sgm_g*``, ``random_*``
+     - Every group count from 1 to 8 and random shapes, modes, penalties and
+       pacing
+   * - ``sgm_p0_p0``, ``sgm_p127_p127``, ``sgm_p127_p0``, ``sgm_p0_p127``,
+       ``sgm_p1_above_p2``, ``sgm_large_sums``, ``sgm_sum_bound``
+     - Penalties at their ends, P1 above P2, and cost patterns that drive
+       ``S`` above 255, above 511 and to its bound
+   * - ``sgm_pixel_gap_*``, ``sgm_periodic_gap_*``
+     - One idle input cycle after every pixel, or after a fixed number of
+       groups, the case of design review row 13
+   * - ``sgm_stall_*``, ``sgm_gaps_bursty``, ``sgm_height_16``
+     - Long output stalls that fill the output FIFO, input bursts and a
+       taller frame
+   * - ``asw_g1``, ``asw_g5``, ``asw_g8``
+     - The ASW pass-through, which must keep a fixed latency while the
+       output is ready
+   * - ``mode_*``
+     - Mode and size changes, each frame launched in the cycle after the
+       last output of the frame before
+   * - ``abort_*``, ``after_abort_*``
+     - An abort between two groups of one pixel, in row 0, at the first
+       group, in ASW mode, with the input idle or offering the next group in
+       the abort cycle, each followed by a compared frame
+   * - ``reset_*``, ``after_reset_*``
+     - A reset in mid-frame between clock edges, in both modes, and a frame
+       launched in the first cycle after it
+
+Concurrent assertions of the testbench check that ``group_o`` is held while
+stalled, that every valid and ready output is low in reset (also in
+mid-cycle, right after an asynchronous reset), and that ``group_ready_o``
+does not move when ``group_valid_i`` is flipped in mid-cycle. A run fails
+unless the expected sums reached above 255, above 511 and the bound. The
+assertions of ``tmk_sgm`` and its path modules run in every frame, among them
+the read-before-write order of each path memory.
+
 Random draws
 ============
 
@@ -2287,17 +2453,50 @@ from its log in any build.
      - port
      - ``regs_overrun_pending``
 
+SGM bins
+--------
+
+``sgm_cover``, in the same module, reads the signals of ``tmk_sgm`` and its
+path modules inside ``tmk_top``. These are internal facts that the ports
+cannot show, and they are sampled in every harness build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Hit when
+   * - ``frame_mode.asw``, ``frame_mode.sgm``
+     - The last group of a frame leaves ``tmk_sgm`` in that mode
+   * - ``start_column_first.seen``, ``start_column_last.seen``,
+       ``start_row_first.seen``
+     - The first group of a pixel in column 0, in column ``W-1`` or in row 0
+       is taken, where paths start again from ``C``
+   * - ``left_back_to_back.seen``
+     - The first group of a pixel other than column 0 is taken in the cycle
+       after the last group of the pixel before, the tightest case of the
+       left-path loop
+   * - ``prefetch_queue_full`` ``path1``, ``path2``, ``path3``
+     - The prefetch queue of that upper path becomes full
+   * - ``write_queue_full`` ``path1``, ``path2``, ``path3``
+     - The write queue of that upper path becomes full
+
+All twelve bins are in ``dv/coverage/cover_bins.txt``, so ``make coverage``
+fails when the SGM rows of the list leave one empty. Which tests reach them
+has not been read from a coverage run yet.
+
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the two blocks where ordering and ownership
-matter most, the read tracker at its shipping size and the line-buffer ring at
-three small ones and, for one property, at the aggregation ring's own size,
+``make formal`` runs SymbiYosys on the three blocks where ordering and
+ownership matter most, the read tracker at its shipping size, the line-buffer
+ring at three small ones and, for one property, at the aggregation ring's own
+size, and the path memories of SGM mode at a small frame,
 and eqy on the mutant table rows that survive their tests (one
 of them still as a SymbiYosys miter). A SymbiYosys miter also takes the
 frame-end fault of `Frame end after both planes`_. Every proof is unbounded. A
 proof that ends undecided or runs past its time limit fails the target. The
-prove and cover targets of ``formal/rd`` and ``formal/lbuf`` then print the
+prove and cover targets of ``formal/rd``, ``formal/lbuf`` and ``formal/sgm``
+then print the
 engine, the result and, for a cover task, the step at which each cover was
 reached. ``tools/sby_result.py`` reads these from the status and log that sby
 wrote for that run, and the target fails if they cannot be read.
@@ -2367,6 +2566,24 @@ wrote for that run, and the target fails if they cannot be read.
      - A frame at pixel period 2 offered words and steps in every cycle ends
        within 180 cycles of its start. Every other assertion is removed
        before the proof.
+   * - ``formal-sgm-above-prove``, ``formal-sgm-left-prove``,
+       ``formal-sgm-right-prove``
+     - ``tmk_sgm_path`` for paths 2, 1 and 3 with memories of 2 columns at the
+       shipping 128 levels, frames of 2 by 3 pixels at 32 levels
+     - abc pdr
+     - Any sequence of resets, frame starts, aborts, ASW and SGM frames and
+       input gaps, with groups taken only while ``ready_o`` is high, in
+       raster order. No read of a path word or a minimum finds its write of
+       the row above still queued, no write replaces a word before the row
+       it serves has read it, every access lies in an SGM frame, inside the
+       frame's columns and the words of its levels, and a running frame
+       never holds ``ready_o`` low for 16 cycles
+   * - ``formal-sgm-above-cover``, ``formal-sgm-left-cover``,
+       ``formal-sgm-right-cover``
+     - the same
+     - smtbmc boolector, steps 0 to 63
+     - Two whole frames, and a whole frame after a frame start or an abort
+       that dropped groups already taken
    * - ``formal-equiv-m022``, ``formal-equiv-m024``, ``formal-equiv-m027``,
        ``formal-equiv-m040``, ``formal-equiv-m041``
      - ``tmk_rd``, ``tmk_cwgt_census`` and ``tmk_hagg`` (its lanes as black
@@ -2419,6 +2636,40 @@ wrote for that run, and the target fails if they cannot be read.
        answered, and for each packer in a frame, that the beats queued and
        not yet claimed follow from the raster position of the next pixel and
        the packer's row and beat index.
+
+The path-memory harness (``formal/sgm/tmk_sgm_path_proof.sv``) drives
+``tmk_sgm_path`` as ``tmk_sgm`` does and watches the ports of its two RAMs. For
+every word and every minimum it keeps one bit, set by a write and cleared by a
+read, and cleared at each frame start. A read must find the bit set and a
+write must find it clear, except in the columns that the path never reads
+(column ``W-1`` of path 1 and column 0 of path 3). Row 0 reads nothing and the
+last row writes nothing, so within a frame every used word sees a write, a
+read, a write and so on, which is the order of the specification. An access in
+the cycle of a frame start belongs to the frame that ends there and is not
+checked. The frame configuration is free at each frame start and held
+otherwise, and the costs and penalties are free in every cycle, because they
+reach only the data path, which Yosys drops with every property reading only
+control.
+
+``tmk_sgm_path`` takes its group index width from the package and stops
+elaboration at any other level count than 128, so the memories keep four words
+a column and only the frame is small. Frames of 2 columns, 3 rows and 32 levels
+(one word a column) are where abc pdr proved every path within minutes: 115 s for path 2, 27 s for path 1 and 22 s for path 3 (``make``
+on a shared machine). Trials of path 2 at 4 columns and 128 levels (16
+minutes), at 2 columns with 32 to 128 levels (9 minutes) and with free frame
+sizes of 2 to 4 columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not
+finish and were stopped, so more than one word a column, odd group counts and frames
+wider than 2 columns are checked only in simulation. ``formal-sgm-sim`` runs
+the same checks as concurrent assertions, with the assertions of
+``tmk_sgm_path``, in Verilator for 300,000 cycles per path at 2 to 4 columns,
+1 to 3 rows and 16 to 128 levels, and the same order is asserted in
+``tmk_sgm_path`` itself in ``unit-sgm`` and every SGM top-level test. Two
+faults planted in a scratch copy show that the checks fire: reads that do not
+wait for the writes of the row above fail the minimum read check at step 3 of
+a bounded run, and path 1 writing its own column at once, without the held
+vector, fails at step 11. In simulation the second also fails
+``formal-sgm-sim`` and the first stops on an assertion of
+``tmk_sgm_prefetch``.
 
 eqy matches the nets of the two copies by name and cuts both at the matched
 nets into partitions, each proved with its inputs shared. It reads the
@@ -2830,3 +3081,11 @@ of them brings a request up to the stop limit while all IDs are in flight. Their
 error bursts and ABORT points were chosen from runs of this RTL, and the B
 error needs the harness's ``fan`` mesh, because on the vertical meshes no write
 burst is open while all 16 IDs are in flight.
+
+In SGM mode ``tmk_sel`` is checked only at the top level, through the SGM rows
+of the list, because ``unit-sel`` runs ASW mode only. The two timing bounds of
+the left-path loop are a matter of synthesis timing (``make synth
+UNIT=tmk_sgm``, not yet run), and simulation checks only that no group waits at
+128 levels. The path-memory proofs cover frames of 2 columns at 32 and 48
+levels, and wider frames and more words a column only in simulation (see
+`Formal proofs`_).
