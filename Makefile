@@ -75,7 +75,7 @@ lint:
 # The longest targets of each list start first: $(call first,LONGEST,ALL)
 first = $(foreach target,$(1),$(filter $(target),$(2))) $(filter-out $(1),$(2))
 TEST_FIRST := test-top unit-lbuf unit-sel unit-agg unit-tcache
-FORMAL_FIRST := formal-lbuf-census-prove formal-lbuf-prove formal-equiv-m040 formal-lbuf-agg-prove \
+FORMAL_FIRST := formal-lbuf-census-prove formal-lbuf-prove formal-sgm-above-prove formal-equiv-m040 formal-lbuf-agg-prove \
   formal-equiv-m041 formal-equiv-m010 formal-lbuf-agg-bound formal-equiv-m014
 
 test:
