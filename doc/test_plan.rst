@@ -2388,6 +2388,10 @@ wrote for that run, and the target fails if they cannot be read.
        it serves has read it, every access lies in an SGM frame, inside the
        frame's columns and the words of its levels, and a running frame
        never holds ``ready_o`` low for 16 cycles
+   * - ``formal-sgm-above-words-prove``, outside ``make formal``
+     - ``tmk_sgm_path`` for path 2 at 2 by 3 pixels and 48 levels
+     - abc pdr
+     - The properties of ``formal-sgm-above-prove`` with two words a column
    * - ``formal-sgm-above-cover``, ``formal-sgm-left-cover``,
        ``formal-sgm-right-cover``
      - the same
@@ -2463,13 +2467,20 @@ control.
 
 ``tmk_sgm_path`` takes its group index width from the package and stops
 elaboration at any other level count than 128, so the memories keep four words
-a column and only the frame is small. Frames of 2 columns, 3 rows and 32 levels
-(one word a column) are where abc pdr proved every path within minutes: 115 s for path 2, 27 s for path 1 and 22 s for path 3 (``make``
-on a shared machine). Trials of path 2 at 4 columns and 128 levels (16
-minutes), at 2 columns with 32 to 128 levels (9 minutes) and with free frame
-sizes of 2 to 4 columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not
-finish and were stopped, so more than one word a column, odd group counts and frames
-wider than 2 columns are checked only in simulation. ``formal-sgm-sim`` runs
+a column and only the frame is small. Frames of 2 columns, 3 rows and 32
+levels (one word a column) are where abc pdr proved every path within minutes,
+in 115 to 236 s for path 2, 27 to 39 s for path 1 and 21 to 22 s for path 3 in
+two runs of the targets on a shared machine, and the covers took 76 to 130 s.
+``formal-sgm-above-words-prove`` takes path 2 to 48 levels, two words a column
+with one group in the second, and is left out of ``make formal``. Its
+configuration passed once in 840 s of abc pdr in a trial run, while a later run
+of the target on a busier machine had proved five of its six properties after
+36 minutes and had not finished when this was written. Trials of path 2 at 4 columns and 128 levels (16 minutes), at 2
+columns with 32 to 128 levels (9 minutes) and with free frame sizes of 2 to 4
+columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not finish and were
+stopped, so frames wider than 2 columns, more than two words a column and
+frame sizes that change between frames are checked only in simulation.
+``formal-sgm-sim`` runs
 the same checks as concurrent assertions, with the assertions of
 ``tmk_sgm_path``, in Verilator for 300,000 cycles per path at 2 to 4 columns,
 1 to 3 rows and 16 to 128 levels, and the same order is asserted in
@@ -2795,5 +2806,5 @@ of the list, because ``unit-sel`` runs ASW mode only. The two timing bounds of
 the left-path loop are a matter of synthesis timing (``make synth
 UNIT=tmk_sgm``, not yet run), and simulation checks only that no group waits at
 128 levels. The path-memory proofs cover frames of 2 columns at 32 and 48
-levels, and wider frames and more words a column only in simulation (see
-`Formal proofs`_).
+levels, and wider frames and more than two words a column only in simulation
+(see `Formal proofs`_).
