@@ -602,8 +602,9 @@ as stated.
        ``sgm_pixel_gap_*`` frames leave one idle cycle after every pixel and
        whose ``sgm_periodic_gap_*`` and random frames leave other gaps, and in
        the SGM rows of ``dv/tests/list`` (``sgm_mesh_cache_pressure`` and the
-       random memory rows among them). The proof does not cover more than one
-       word a column, which only the simulations reach.
+       random memory rows among them). The proof reaches two words a column
+       only for path 2, in ``formal-sgm-above-words-prove`` outside
+       ``make formal``, and wider frames only in simulation.
    * - 14
      - The path memories banked by column parity, which the plan offered as
        an equal option. Path 2 reads column ``x`` for groups 0 to 7 and writes

@@ -2805,6 +2805,6 @@ In SGM mode ``tmk_sel`` is checked only at the top level, through the SGM rows
 of the list, because ``unit-sel`` runs ASW mode only. The two timing bounds of
 the left-path loop are a matter of synthesis timing (``make synth
 UNIT=tmk_sgm``, not yet run), and simulation checks only that no group waits at
-128 levels. The path-memory proofs cover frames of 2 columns at 32 and 48
-levels, and wider frames and more than two words a column only in simulation
-(see `Formal proofs`_).
+128 levels. The path-memory proofs cover frames of 2 columns at 32 levels, and
+path 2 at 48 levels in a run outside ``make formal``. Wider frames and more
+words a column are checked only in simulation (see `Formal proofs`_).
