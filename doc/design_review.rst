@@ -641,8 +641,10 @@ as stated.
      - medium
      - Both bounds on ``T`` are stated: the chain within ``T + 1`` cycles,
        and ``T`` at most 6 at 8 groups. ``SgmLeftDelay`` is 6.
-     - ``make synth UNIT=tmk_sgm`` for the timing of the loop, not yet
-       run. ``sgm_throughput_identity`` and ``sgm_throughput_vertical`` for
+     - ``make synth`` of the whole design on 379369f, where ``tmk_sgm``
+       has +1,182.6 ps of setup slack at the slow corner with no path
+       failing, and ``make pnr PNR_UNIT=tmk_sgm_left``, which passes with
+       +339.2 ps. ``sgm_throughput_identity`` and ``sgm_throughput_vertical`` for
        the rate at 128 levels, and the full-rate frames of ``unit-sgm``,
        which fail when a group of the rows after the first waits.
    * - 17
@@ -653,4 +655,8 @@ as stated.
      - low
      - The budget rows are corrected: 3.96 Mbit of path memory with its
        minima, five minimum trees, and about 5 kbit of flops.
-     - ``make synth UNIT=tmk_sgm`` for the cell count, not yet run.
+     - ``make synth`` of the whole design on 379369f: ``tmk_sgm`` has
+       87,554 cells and 182,906 um2 with its macros (each upper path 20
+       macros of 256x256 and 5 of 256x32). Its flops are about 9.5 kbit in
+       the three upper paths alone, against the 5 kbit of the budget, a miss
+       that the README lists.

@@ -2178,11 +2178,6 @@ The SGM rows of ``dv/tests/list`` are these.
      - The two throughput strips of `Targets`_ in SGM mode, against the same
        limits of 8.5 and 10 cycles per pixel
 
-``sgm_reset_port_mid_frame`` and ``sgm_reset_abort_w_owed`` are listed in
-``dv/tests/known_issues.txt``, because the register block still resets
-``SGM_CTRL`` to 0x00080200 where the specification gives 0x00020000, and the
-reset tests read it back after each reset.
-
 Unit testbench of the SGM unit
 ------------------------------
 

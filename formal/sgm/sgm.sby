@@ -3,8 +3,8 @@
 # unbounded proofs and reachability covers, one of each per path, on frames of
 # 2x3 pixels at 32 levels (one word a column). prove_above_words runs path 2 at
 # 48 levels (two words a column, the second with one group), which took 14 to
-# 43 minutes in two runs, so make formal leaves it out. Larger frames, and frame sizes free at each frame start, did not finish
-# within 9 to 23 minutes.
+# 43 minutes in two runs, so make formal leaves it out. Larger frames, and
+# frame sizes free at each frame start, did not finish within 9 to 23 minutes.
 [tasks]
 prove_above
 prove_left

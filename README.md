@@ -8,16 +8,22 @@ plane (128 levels) and an 8-bit confidence plane back over AXI4. Software
 programs it through APB4 registers. The engine evaluates 16 disparities a cycle,
 so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 
-This tree is version 1.0, and the `ID` register reads 0x544D4B10. The
-[release notes](doc/release_notes.rst) list the configurations tested, the
-results against the limits and the known issues. The tree is a release
-candidate, because the layout check of `make pnr` is not met for one part of
-the block: `tmk_lbuf`, which misses hold at the fast corner by 85.5 ps after
-five attempts (see the known issues). Every other unit, lane and part passes.
+Release 1.0 (`ID` 0x544D4B10) is the tree of 7ac69c5, and its [release
+notes](doc/release_notes.rst) list the configurations tested, the results
+against the limits and the known issues. It is a release candidate, because
+the layout check of `make pnr` is not met for one part of the block:
+`tmk_lbuf`, which misses hold at the fast corner by 85.5 ps after five
+attempts (see the known issues). Every other unit, lane and part of 1.0 passes.
 The logic that was written in the top modules of `tmk_vagg`, `tmk_hagg`,
-`tmk_sel`, `tmk_tcache` and `tmk_top` now lies in modules of its own, and each
-of these units only instantiates and wires. `make formal-refactor` proves each
-of them, and `tmk_regs`, equivalent to its version at 6d48f11.
+`tmk_sel`, `tmk_tcache` and `tmk_top` lies in modules of its own, and each of
+these units only instantiates and wires. On the tree of 1.0,
+`make formal-refactor` proves each of them, and `tmk_regs`, equivalent to its
+version at 6d48f11.
+
+This tree adds semi-global matching over four paths as a selectable mode (SGM
+mode), and the `ID` register reads 0x544D4B11 (version 1.1). The mode is built
+and tested at the top level, and the known issues list what of its sign-off is
+still open.
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -34,7 +40,7 @@ of them, and `tmk_regs`, equivalent to its version at 6d48f11.
                                         \     ^  |                               |
                                          tmk_cwgt (census, weights)              |
                                                | column packets                  |
-                         tmk_vagg -> tmk_hagg -> tmk_sel -> tmk_post ------------+
+              tmk_vagg -> tmk_hagg -> tmk_sgm -> tmk_sel -> tmk_post ------------+
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst): ports, registers,
@@ -72,6 +78,14 @@ fixed-point reference model in `dv/model`.
   burst's AWVALID.
 - Shadowed configuration with a pending START, two acknowledged frame records,
   configuration checks, abort, AXI error handling and per-frame counters.
+- SGM mode, chosen per frame by `SGM_CTRL`: the census cost of the pixel alone
+  aggregated along four paths (from the left, upper left, above and upper
+  right) with the penalties P1 and P2, in the new unit `tmk_sgm`. Its three
+  upper paths keep the row above in path memories on SRAM macros with fixed
+  read and write slots and a prefetch queue, and the left path closes its loop
+  through an exact decomposition of the path minimum, so the mode keeps one
+  group a cycle at 128 levels. In ASW mode `tmk_sgm` passes the aggregated
+  costs through.
 - Skid buffers between the units (`tmk_top_read_skid` and
   `tmk_top_packet_skid`) and a registered abort keep every combinational path
   from an input to an output inside one unit.
@@ -98,8 +112,9 @@ says what each one checks (section "CI and sign-off targets"), and the
 
 | Target | What it runs |
 |---|---|
-| `make full-frame` | One 1280x800 frame |
+| `make full-frame`, `make full-frame-sgm` | One 1280x800 frame, in ASW or SGM mode |
 | `make model-accuracy`, `make model-tuning` | Accuracy and the `UNIQUENESS` sweep on the reference models |
+| `make model-accuracy-sgm`, `make model-tuning-sgm` | Accuracy of SGM mode and the sweep of its penalties on the fixed-point model |
 | `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit |
 | `make pnr PNR_UNIT=<module>` | Layout of one unit in the OpenROAD flow on ASAP7 |
 | `make netlist-x`, `make netlist-test` | The netlist of `make synth` leaving reset from an unknown state in Icarus, and in top-level tests |
@@ -110,19 +125,21 @@ Large inputs are rendered at run time by the harness.
 
 ## Results
 
-Every figure below was measured by the make target named in its row. The rows
-of `make test`, `make coverage`, `make formal` and `make mutants` come from the
-`.ci/run` of 3fa1c14 described below. The row of
-`make full-frame` comes from a clone of 7d2d50a, and those of
-`make synth`, `make netlist-x` and `make netlist-test` from a clone of be8f5de.
-The RTL of both is this tree's. The rows of `make
-model-accuracy`, `make model-tuning` and `make synth UNIT=<module>` come from
-earlier runs that were not repeated on this tree. The reference model and its
-targets have not changed since the first two ran, and the third kind compares
-two versions of a module by design. The Target column names the tree of every
-row that was not measured on this one. The two throughput strips run with the
-left-right check, the median and the uniqueness test off (the frame at the
-reset settings shows the whole-frame rate with them on).
+Every figure below was measured by the make target named in its row. The
+rows of release 1.0 (ASW mode) come from trees whose RTL is that of 1.0: the
+rows of `make test`, `make coverage`, `make formal` and `make mutants` from the
+`.ci/run` of 3fa1c14 described below, `make full-frame` from a clone of
+7d2d50a, and `make synth`, `make netlist-x` and `make netlist-test` from a
+clone of be8f5de. SGM mode changed the RTL after them (`tmk_sgm` is new,
+`tmk_vagg_issue`, `tmk_hagg_slot`, `tmk_regs` and `tmk_top` gained the mode),
+and the rows marked "SGM" come from this tree, as their Target column says.
+The rows of `make model-accuracy`, `make model-tuning` and
+`make synth UNIT=<module>` come from earlier runs that were not repeated. The
+ASW model and its targets have not changed since the first two ran, and the
+third kind compares two versions of a module by design. The two throughput
+strips of each mode run with the left-right check, the median and the
+uniqueness test off (the frames at the reset settings show the whole-frame rate
+with them on).
 
 | Figure | Result | Limit | Target |
 |---|---|---|---|
