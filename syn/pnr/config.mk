@@ -63,9 +63,10 @@ ifneq ($(filter $(UNIT),tmk_sgm_path1 tmk_sgm_path2 tmk_sgm_path3),)
 export DESIGN_NAME = tmk_sgm_path
 export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
 # The first run of path 1 ended in global routing with 60 overflowing edges
-# beside its 25 macros at the default capacity derating. A smaller derating
-# leaves those few detours to the detailed router, whose DRC count is checked.
-export ROUTING_LAYER_ADJUSTMENT = 0.15
+# beside its 25 macros. Global routing may therefore finish with congestion and
+# leave those few edges to the detailed router, whose DRC count is checked.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
 endif
 
 # Every unit, lane and part is an RTL module of the synthesis build. The parts
