@@ -152,9 +152,11 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
        (sixteen lanes and the total-weight lane), and the output stage
        ``tmk_hagg_out`` with a ``tmk_credit_fifo``
    * - ``tmk_sgm``
-     - the left path ``tmk_sgm_left`` and three ``tmk_sgm_path`` for the
-       upper paths, each with its own path memories, beside the ASW skid
-       buffer, the sum and the output stage with a ``tmk_credit_fifo`` (see
+     - the input stage ``tmk_sgm_in`` (input register, cost extraction and
+       the take), the left path ``tmk_sgm_left``, three ``tmk_sgm_path`` for
+       the upper paths, each with its own path memories and a
+       ``tmk_sgm_prefetch``, and the output stage ``tmk_sgm_out`` with the ASW
+       skid buffer, the sum and a ``tmk_credit_fifo`` (see
        `Semi-global mode`_)
    * - ``tmk_sel``
      - the input register and candidate masks ``tmk_sel_head``,
@@ -494,6 +496,10 @@ path and the sum:
                         |           +----> tmk_sgm_path  (path 3) --+ |
                         |                                           v v
                         +--side fields, 8 stages--> sum --> output FIFO --> out
+
+The input register and the take are in ``tmk_sgm_in``, and the skid buffer,
+the side fields, the sum and the output FIFO in ``tmk_sgm_out``, so that
+``tmk_sgm`` itself only instantiates and wires.
 
 In ASW mode every group goes through a ``tmk_skid`` with all its fields
 unchanged, one cycle later, and the path modules do nothing. Their memories

@@ -611,7 +611,7 @@ Driving the block
 Identification
 --------------
 
-``ID`` at offset 0x000 is a read-only constant, 0x544D4B10 in this release
+``ID`` at offset 0x000 is a read-only constant, 0x544D4B11 in this tree (1.1)
 (section "Command and status bits").
 
 .. list-table::

@@ -21,8 +21,9 @@ The sign-off runs measured the RTL of this tree on three commits whose
 ``tmk_tcache_miss`` on be8f5de, and ``make full-frame`` on 7d2d50a.
 ``.ci/run`` on e506a58 passed every stage but coverage, whose report failed on
 instance paths that Verilator joins with a wildcard. The fixed report passes
-on that run's data, and the whole of ``.ci/run`` was not repeated after the
-fix (README, section "Results").
+on that run's data. The landing CI of 7ac69c5, a clean clone with an empty
+HOME, then passed every stage of ``.ci/run`` in 873 s (README, section
+"Results").
 
 Tested configurations
 =====================
@@ -122,3 +123,10 @@ The README lists each known issue with its reason and where it is described
   its own.
 * Accuracy. The 6% limit counts only valid pixels, as the specification
   defines it, and a count with invalid pixels would miss it.
+
+After 1.0
+=========
+
+The tree after 1.0 adds SGM mode (``SGM_CTRL``, the unit ``tmk_sgm``) and
+reports ``ID`` 0x544D4B11. These notes describe release 1.0 only, and the
+README gives the figures of SGM mode and what of its sign-off is still open.

@@ -1603,7 +1603,7 @@ uniqueness and margin tests stay off in it.
      - SLVERR on the B response of the 23rd write burst, 64 by 64 pixels on the ``fan`` mesh with B responses 3,000 cycles late, so that the response comes while all 16 read IDs are in flight. Then a correct frame
    * - ``read_limit_abort``
      - regs, path, mesh, errors
-     - ABORT 0, 10, 20 and 30 cycles after the 30th AR handshake of a frame of ``read_limit_vertical_b2b``, each while all 16 read IDs are in flight, and each followed by a clean frame
+     - ABORT 0, 10, 20 and 30 cycles after the 28th AR handshake of a frame of ``read_limit_vertical_b2b``, each while all 16 read IDs are in flight, and each followed by a clean frame
    * - ``random_draw_101`` to ``random_draw_107``
      - all but regs
      - Two frames each with size, range, scene, both meshes, outside policy, census, weights, shift, uniqueness ratio, left-right, median, refinement, gain and margin floor drawn from the seed (``--randomize``)
@@ -2031,10 +2031,10 @@ the clamped last row, which the replicate policy keeps valid.
      - none
      - 144 AR, 28 AW and 28 B
    * - ``read_limit_abort``
-     - ABORT 0, 10, 20 and 30 cycles after the 30th AR handshake
+     - ABORT 0, 10, 20 and 30 cycles after the 28th AR handshake
      - 16 at each
      - none
-     - 30, 31, 31 and 35 AR, no AW
+     - 16 reads outstanding at each, no write
 
 No new request followed any of these events, although the remaining reads
 returned and freed their IDs while the frames drained. A hand run of the ABORT
@@ -3083,7 +3083,9 @@ follows the error at all. ``read_limit_error_read``, ``read_limit_error_write``
 and ``read_limit_abort`` bring an R error, a B error and an ABORT to the limit
 of 16 read IDs, but in them no new request follows the event at all, so none
 of them brings a request up to the stop limit while all IDs are in flight. Their
-error bursts and ABORT points were chosen from runs of this RTL, and the B
+error bursts and ABORT points were chosen from runs of this RTL. With the
+latency that ``tmk_sgm`` added, the ABORT point of the 30th AR handshake met
+only 15 IDs in flight in one round, and it was moved to the 28th, and the B
 error needs the harness's ``fan`` mesh, because on the vertical meshes no write
 burst is open while all 16 IDs are in flight.
 

@@ -156,28 +156,41 @@ with them on).
 | The same three rates of the fixed-point model, equal to the block's on every pixel | 5.26%, 21.52%, 26.78%; double model 5.40%, 21.50%, 26.91% | as above | `make model-accuracy` (earlier tree) |
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` (earlier tree) |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
+| SGM: line and branch coverage per unit, this tree | 100% of lines and of branches in every unit, `tmk_sgm` 268 of 268 lines and 177 of 177 branches (1,899 lines and 1,085 branches in all) | 90% | `make coverage` (SGM, the `.ci/run` of 09bba18 below) |
+| SGM: functional cover bins of the test plan, this tree | 46 of 46 reached, the 12 of SGM mode among them | every bin | `make coverage` (SGM, the `.ci/run` of 09bba18 below) |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | 23 targets, all unbounded: the read tracker at sixteen IDs; the line-buffer ring at 3x5 pixels on 4 banks, at 2x9 pixels on 8 banks with reach 3, and in the aggregation ring's shape (row pad 0, frame pad equal to the reach) at 2x9 pixels on 8 banks with reach 3 and any pixel period from 2 to 8, with its frame bound at the aggregation ring's own 32 banks and reach 15; nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, m024 at a reduced size); the frame-end fault of `tmk_post_write` proved equivalent by a SymbiYosys miter | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 67 rows: 52 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone); m073 to m081 from a run of those rows alone on this tree (test plan, section "Mutants") | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` |
+| Mutant table of deliberate test bugs | 67 rows: 52 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone), m073 to m081 over SGM mode among them | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` (the `.ci/run` of 09bba18 below) |
 | Whole design after synthesis, shipping configuration | 1,449,516 cells in all and 544,521 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,219 um2 with the RAM macros (before buffering); 585 s with two runs at a time beside three layouts, peak 5.3 GB | none | `make synth` (be8f5de) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 endpoints failing | 0 | `make synth` (be8f5de) |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (be8f5de) |
 | Synthesized netlist started from an unknown state in Icarus, reset held for 16 cycles with idle inputs, then 200 cycles, the outputs of the three aggregation-lane modules driven unknown | 8 of 8 control outputs (PREADY, PSLVERR, every AXI valid and ready, irq) known at all 217 samples, and valid, ready and irq low in reset; iverilog 1 min 27 s and 3.33 GB, vvp 26 s and 0.99 GB | every control output known | `make netlist-x` (be8f5de) |
 | `path_16x16_d16` on the whole synthesized netlist | pass, 0 of 256 pixels differing from the model, run 8.3 s | pass | `make netlist-test` (be8f5de) |
+| SGM: steady-state cycles per output pixel, 128 levels, identity mesh, the memory of the ASW strip | 7.97 (P1 2, P2 8) | 8.5 | `make test` (`sgm_throughput_identity`, SGM) |
+| SGM: the same with a mesh moving sources up to 40 rows | 7.97 (P1 2, P2 8) | 10 | `make test` (`sgm_throughput_vertical`, SGM) |
+| SGM: one 1280x800 frame at 128 levels, `SGM_CTRL` 0x00020001 (P1 0, P2 2), every other register at reset, radial meshes, random memory latency: pixels differing from the model, cycles from START to the end of the frame, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (254,110 invalid in the model), 8,267,591 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame-sgm` (RTL of f140ba5, before `tmk_sgm` moved its logic into `tmk_sgm_in` and `tmk_sgm_out`, which `make formal-refactor-tmk_sgm` proves equivalent) |
+| SGM: bit-exactness against the fixed-point model in the 32 SGM rows of the list and in `unit-sgm` | 0 mismatching pixels and 0 mismatching groups | 0 | `make test` (SGM, the `.ci/run` of 09bba18 below) |
+| SGM: accuracy, 320x240, 64 levels, accuracy scene set, `SGM_CTRL.MODE` 1 and every other register at reset, fixed-point model: valid non-occluded pixels more than one level off, and non-occluded pixels invalid | 4.85% bad (slanted 0.99%, steps 1.13%, periodic 16.01%, flat 1.40%), 27.93% invalid (13.22%, 14.70%, 49.46%, 34.17%) | 6% bad | `make model-accuracy-sgm` |
+| SGM: reset values of P1 and P2 on the tuning scene set by the rule of the test plan (section "SGM penalties"), 70 pairs | no pair meets 6% in every group; the lowest worst group is P1 0, P2 2 with 6.59% (pooled 4.63% bad, 26.96% invalid) | 6% in every group | `make model-tuning-sgm` |
+| SGM: whole design after synthesis, shipping configuration | 1,536,915 cells and 631,920 distinct, 640,142 um2 with the RAM macros; `tmk_sgm` 87,554 cells and 182,906 um2 with its 75 macros; 738 s, peak 5.7 GB | none | `make synth` (379369f) |
+| SGM: whole-design setup slack at the slow corner, 2,500 ps, no placement | +967.8 ps worst (inside `tmk_vagg`), +1,182.6 ps worst in `tmk_sgm`, 0 endpoints failing; 0 combinational paths from an input to an output through more than one unit | 0 | `make synth` (379369f) |
+| SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of 09bba18 below), `make formal-sgm-above-words-prove` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
-`.ci/run` on a clean clone of e506a58 with an empty HOME took 839 s (lint 114 s,
-elab 130 s, formal 364 s, then test, coverage and mutants side by side), with
-the machine otherwise idle. Every stage passed but coverage, whose report
-failed on tile-cache points whose instance paths Verilator had joined with a
-wildcard. The report was fixed for those paths (they now count in
-`tmk_tcache`) and run again on that run's merged data, where it passes with
-1,628 of 1,628 lines and 906 of 906 branches. The whole of `.ci/run` was not
-repeated after that fix. The other rows of `make test`, `make coverage`,
-`make formal` and `make mutants` below come from the run of 3fa1c14.
+`.ci/run` on a clean clone of 09bba18 (this tree's RTL) with an empty HOME took
+1,615 s beside three layouts (lint 138 s, elab 161 s, formal 715 s, then test,
+coverage and mutants side by side, mutants 1,521 s). Every stage passed but
+test and coverage, where `read_limit_abort` failed only on its own check that
+each ABORT meets all 16 read IDs in flight. The ABORT at the 30th AR handshake
+met 15 IDs in one round once `tmk_sgm` had added its latency, so the row now
+aborts at the 28th, where all four rounds meet 16 (test plan, section "Reads
+at the limit and at the frame end"). The coverage report on that run's data
+passes. The landing CI of 7ac69c5, the tree of release 1.0, passed every stage
+of `.ci/run` in 873 s. The release rows of `make test`, `make coverage`,
+`make formal` and `make mutants` come from the run of 3fa1c14.
 
 ### Layout
 
@@ -194,16 +207,16 @@ no layout.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | 20,698 | 2,763 | 44.4% | +545.7 | +36.2 | 0 | pass | 1afcc80, unit RTL unchanged since |
+| `tmk_regs` | 20,698 | 2,763 | 44.4% | +545.7 | +36.2 | 0 | pass | 1afcc80, RTL changed since (`SGM_CTRL`) |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261.0 | +36.9 | 0 | pass | 1afcc80, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,694 | 7,542 | 40.9% | +699.9 | +17.4 | 0 | pass | be8f5de |
 | `tmk_tcache_miss` (left cache) | 5,029 | 693 | 41.6% | +583.2 | +40.3 | 0 | pass | be8f5de |
-| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,159 | 1,137 | 35.9% | +928.5 | +23.1 | 0 | pass | 96b89e2 |
+| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,159 | 1,137 | 35.9% | +928.5 | +23.1 | 0 | pass | 96b89e2, RTL changed since (SGM weight codes) |
 | `tmk_vagg_out` (rotation to disparity order and output FIFO of `tmk_vagg`) | 13,630 | 2,021 | 40.9% | +808.3 | +35.1 | 0 | pass | 96b89e2 |
-| `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,883 | 582 | 42.3% | +963.5 | +45.8 | 0 | pass | 6f722b6 |
+| `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,883 | 582 | 42.3% | +963.5 | +45.8 | 0 | pass | 6f722b6, RTL changed since (SGM weight codes) |
 | `tmk_hagg_out` (stage registers and output FIFO of `tmk_hagg`) | 17,492 | 2,605 | 42.1% | +983.9 | +24.8 | 0 | pass | 6f722b6 |
 | `tmk_sel_head` (input register and candidate masks of `tmk_sel`) | 3,938 | 470 | 25.7% | +896.8 | +34.6 | 0 | pass | 795b5e4 |
 | `tmk_sel_best` (merge loop stage of `tmk_sel`) | 3,456 | 443 | 42.1% | +1,004.0 | +35.4 | 0 | pass | 795b5e4 |
@@ -231,6 +244,8 @@ no layout.
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, unit RTL unchanged since |
+| `tmk_sgm_left` (left path of `tmk_sgm`) | 12,916 | 2,087 | 41.3% | +339.2 | +26.3 | 0 | pass | 379369f |
+| `tmk_sgm_path1` (upper-left path of `tmk_sgm` with its 25 macros), first attempt | 30,034 after synthesis | not reached | 40% | +224.1 after the clock tree, estimated wires | repaired at the clock tree | not reached | fail (global routing ended with 60 overflowing edges) | aaf503d, unit RTL unchanged since |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
 have the same source files in this tree apart from the package, that the SDC is
@@ -249,8 +264,16 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 
 ## Known issues
 
+- SGM mode is not signed off. Of its parts only `tmk_sgm_left` passes `make pnr`. The first layout of `tmk_sgm_path1` stopped in global routing with 60 overflowing edges among its 25 macros, a second run that lets global routing end with congestion was started on this tree and has no result here, and `tmk_sgm_path2`, `tmk_sgm_path3`, `tmk_sgm_in` and `tmk_sgm_out` have no passing layout yet. `make netlist-x` and `make netlist-test` were not run on this tree, and the whole-block area sum of the integration guide does not include `tmk_sgm`.
+- The penalties of SGM mode were chosen by the rule of the test plan, but no pair of the grid meets 6% in every group of the tuning scene set. The chosen pair, P1 0 and P2 2, has 6.59% in its worst group, lies in a corner of the grid and gives no smoothness penalty for a step of one level. On the accuracy scene set the fixed-point model meets the limit with 4.85%, with 27.93% of the non-occluded pixels invalid against 21.52% in ASW mode. That figure is the model's, and the accuracy scenes were not run through the block in SGM mode, whose SGM rows match the model on every pixel (test plan, section "SGM penalties").
+- The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
+- Below 8 groups a pixel in SGM mode takes about 6.9 cycles at 1 group, 7.9 at 2, 4 and 6, and 8.9 at 3, 5 and 7, because a path memory moves one word every two cycles. Only 128 levels has a throughput target.
+- The bound assertion of the path costs in `tmk_sgm_path` compares with P2 of the present cycle, so a frame start with groups still in flight would check them against the new frame's P2. The block never starts a frame before the previous one has drained, and the proof harness changes the penalties only while the path is idle.
+- The SGM proofs run at 2 columns and 3 rows with the shipping depth of four words a column, because `tmk_sgm_path` elaborates only at 128 levels, and the proof of two words a column at 48 levels runs outside `make formal` (test plan, section "Formal proofs").
+- Of the nine SGM mutant rows, m075 and m080 are killed only by assertions of the design, and the selection of the centre weight codes in `tmk_vagg_issue` and `tmk_hagg_slot` has no row, because no operator of the draw script applies to it (test plan, section "Mutants"). `unit-sel` runs ASW mode only, and `tmk_sel` sees SGM costs only in the top-level tests.
+
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
-- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` shows for each that the flow's synthesis on this tree's RTL gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field) (integration guide, section "Layout runs").
+- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode changed `tmk_regs`, `tmk_vagg_issue`, `tmk_hagg_slot` and `tmk_top` after that, so on this tree the layout rows of the first three belong to the RTL before the mode and were not run again, and the refactor proofs of `tmk_regs`, `tmk_vagg`, `tmk_hagg` and `tmk_top` fail, because the mode is new logic (integration guide, section "Layout runs").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
