@@ -245,6 +245,7 @@ no layout.
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, unit RTL unchanged since |
 | `tmk_sgm_left` (left path of `tmk_sgm`) | 12,916 | 2,087 | 41.3% | +339.2 | +26.3 | 0 | pass | 379369f |
+| `tmk_sgm_out` (ASW skid buffer, side fields, sum and output FIFO of `tmk_sgm`) | 18,166 | 2,609 | 42.5% | +809.1 | +28.5 | 0 | pass | ae5ed60 |
 | `tmk_sgm_path1` (upper-left path of `tmk_sgm` with its 25 macros), first attempt | 30,034 after synthesis | not reached | 40% | +224.1 after the clock tree, estimated wires | repaired at the clock tree | not reached | fail (global routing ended with 60 overflowing edges) | aaf503d, unit RTL unchanged since |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
@@ -264,7 +265,7 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 
 ## Known issues
 
-- SGM mode is not signed off. Of its parts only `tmk_sgm_left` passes `make pnr`. The first layout of `tmk_sgm_path1` stopped in global routing with 60 overflowing edges among its 25 macros, a second run that lets global routing end with congestion was started on this tree and has no result here, and `tmk_sgm_path2`, `tmk_sgm_path3`, `tmk_sgm_in` and `tmk_sgm_out` have no passing layout yet. `make netlist-x` and `make netlist-test` were not run on this tree, and the whole-block area sum of the integration guide does not include `tmk_sgm`.
+- SGM mode is not signed off. Of its parts `tmk_sgm_left` and `tmk_sgm_out` pass `make pnr`. The first layout of `tmk_sgm_path1` stopped in global routing with 60 overflowing edges among its 25 macros, a second run that lets global routing end with congestion was started on this tree and has no result here, and `tmk_sgm_path2`, `tmk_sgm_path3` and `tmk_sgm_in` have no passing layout yet. `make netlist-x` and `make netlist-test` were not run on this tree, and the whole-block area sum of the integration guide does not include `tmk_sgm`.
 - The penalties of SGM mode were chosen by the rule of the test plan, but no pair of the grid meets 6% in every group of the tuning scene set. The chosen pair, P1 0 and P2 2, has 6.59% in its worst group, lies in a corner of the grid and gives no smoothness penalty for a step of one level. On the accuracy scene set the fixed-point model meets the limit with 4.85%, with 27.93% of the non-occluded pixels invalid against 21.52% in ASW mode. That figure is the model's, and the accuracy scenes were not run through the block in SGM mode, whose SGM rows match the model on every pixel (test plan, section "SGM penalties").
 - The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
 - Below 8 groups a pixel in SGM mode takes about 6.9 cycles at 1 group, 7.9 at 2, 4 and 6, and 8.9 at 3, 5 and 7, because a path memory moves one word every two cycles. Only 128 levels has a throughput target.
