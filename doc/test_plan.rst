@@ -2984,7 +2984,7 @@ of each row, two rows side by side on a shared machine.
      - killed (raster-order assertion of ``tmk_sgm_path``)
      - 27 s
    * - m081
-     - ``tmk_vagg_issue.sv:126``, phantom weight ``'0`` turned into ``'1``
+     - ``tmk_vagg_issue.sv:123``, phantom weight ``'0`` turned into ``'1``
      - ``unit-agg``
      - killed (MISMATCH of ``tb_agg`` on Sv at output (129, 1))
      - 39 s

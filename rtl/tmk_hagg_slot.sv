@@ -57,9 +57,6 @@ module tmk_hagg_slot
 
   typedef wcode_t [WindowSize-1:0] weights_t;
 
-  // SGM mode keeps the centre column alone, at weight 1
-  localparam weights_t CentreWeight = weights_t'(1) << (HalfWindowSize * WeightCodeWidth);
-
   logic flush;
   assign flush = frame_start_i || frame_abort_i;
 
@@ -149,7 +146,7 @@ module tmk_hagg_slot
 
   always_ff @(posedge clk_i) begin
     if (accept && group_i.group == '0) begin
-      weight_q <= slot_order(cfg_i.sgm_enable ? CentreWeight : group_i.side.wh, seen_d, slot_d);
+      weight_q <= slot_order(cfg_i.sgm_enable ? SgmCentreWeight : group_i.side.wh, seen_d, slot_d);
     end
   end
 
@@ -191,7 +188,9 @@ module tmk_hagg_slot
 
   // The weights taken with the first group are those of the step in process
   weights_t step_weight;
-  assign step_weight = slot_order(cfg_i.sgm_enable ? CentreWeight : in_q.side.wh, seen_q, slot_q);
+  assign step_weight = slot_order(
+      cfg_i.sgm_enable ? SgmCentreWeight : in_q.side.wh, seen_q, slot_q
+  );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q |-> weight_q == step_weight)
   else $error("tmk_hagg_slot: weights out of step at slot %0d", slot_q);

@@ -576,6 +576,10 @@ package tmk_pkg;
   localparam int unsigned SgmPathLatency = 8;
   localparam int unsigned SgmLeftDelay = 6;
 
+  // Weight codes of SGM mode in both passes: the centre row or column alone, at weight 1
+  localparam wcode_t [WindowSize-1:0] SgmCentreWeight = (WindowSize * WeightCodeWidth)'(1)
+      << (HalfWindowSize * WeightCodeWidth);
+
   typedef logic [CostWidth-1:0] sgm_cost_t;
   typedef logic [SgmPathWidth-1:0] sgm_path_t;
   typedef logic [SgmSumWidth-1:0] sgm_sum_t;

@@ -55,9 +55,6 @@ module tmk_vagg_issue
   localparam int unsigned GroupCountWidth = DispWidth + 1 - LaneWidth;
   localparam int unsigned WeightWidth = 7;
   localparam int unsigned WeightQuads = 8;
-  // SGM mode keeps the centre row alone, at weight 1
-  localparam wcode_t [WindowSize-1:0] CentreWeight = (WindowSize * WeightCodeWidth)'(1)
-      << (HalfWindowSize * WeightCodeWidth);
 
   // The Sv adder tree is written for the four lane stages
   if (Lanes != LaneCount || Cfg.MaxDisp / Cfg.Lanes != 2 ** GroupWidth || Cfg.Window != WindowSize ||
@@ -123,7 +120,7 @@ module tmk_vagg_issue
   always_ff @(posedge clk_i) begin
     if (accept) begin
       code_left_q <= code_left_i;
-      weight_q    <= phantom_i ? '0 : sgm_enable_i ? CentreWeight : weight_i;
+      weight_q    <= phantom_i ? '0 : sgm_enable_i ? SgmCentreWeight : weight_i;
       xc_q        <= xc_i;
       phantom_q   <= phantom_i;
       side_q      <= side_i;
