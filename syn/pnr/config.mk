@@ -62,9 +62,16 @@ endif
 ifneq ($(filter $(UNIT),tmk_sgm_path1 tmk_sgm_path2 tmk_sgm_path3),)
 export DESIGN_NAME = tmk_sgm_path
 export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
-# The first run of path 1 ended in global routing with 60 overflowing edges
-# beside its 25 macros. Global routing may therefore finish with congestion and
-# leave those few edges to the detailed router, whose DRC count is checked.
+# The first run of path 1 ended in global routing with 60 edges overflowing by
+# one track each, in the standard-cell channels among its 25 macros, whose
+# 3,800 um2 of cells sit beside 57,600 um2 of macros. The flow reserved 25% of
+# every layer there, and its report asked for 12%. Path units therefore reserve
+# 15% (tmk_sgm_path_route.tcl, read at floorplan in place of the platform's
+# script), place their cells at a lower density, and may still end global
+# routing with congestion, leaving the rest to the detailed router, whose DRC
+# count is checked.
+export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
+export PLACE_DENSITY = 0.40
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
@@ -80,6 +87,11 @@ endif
 # 1,260 slots at 40%.
 ifneq ($(filter $(UNIT),tmk_top_packet_skid tmk_sel_head),)
 export CORE_UTILIZATION = 20
+endif
+
+# tmk_sgm_in has 607 pins against 564 slots at 40%
+ifeq ($(UNIT),tmk_sgm_in)
+export CORE_UTILIZATION = 30
 endif
 
 # tmk_vagg_issue takes the whole column packet, 2,006 pins against about 1,930
