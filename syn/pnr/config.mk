@@ -67,11 +67,12 @@ export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
 # 3,800 um2 of cells sit beside 57,600 um2 of macros. The flow reserved 25% of
 # every layer there, and its report asked for 12%. Path units therefore reserve
 # 15% (tmk_sgm_path_route.tcl, read at floorplan in place of the platform's
-# script), place their cells at a lower density, and may still end global
-# routing with congestion, leaving the rest to the detailed router, whose DRC
-# count is checked.
+# script) and may still end global routing with congestion, leaving the rest to
+# the detailed router, whose DRC count is checked. The placement density stays
+# at the shared value, because the macro placer takes it as its target, and at
+# 0.40 it left a 1.1 um channel between macros that the power grid could not
+# repair (PDN-0179).
 export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
-export PLACE_DENSITY = 0.40
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
