@@ -73,6 +73,11 @@ export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
 # 0.40 it left a 1.1 um channel between macros that the power grid could not
 # repair (PDN-0179).
 export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
+# The macro placer put two macros of path 3 1.1 um apart, a channel the power
+# grid cannot repair (PDN-0179), so its macros keep a wider halo
+ifeq ($(UNIT),tmk_sgm_path3)
+export MACRO_PLACE_HALO = 4 4
+endif
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
