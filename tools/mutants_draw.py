@@ -88,7 +88,78 @@ def operators(text):
     if reset:
         flipped = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}[reset.group(2)]
         found.append(("reset value", reset.group(1) + flipped + reset.group(3)))
+    # One fault per conditional operator, which is the same as swapping its arms
+    for first, last in select_conditions(text, start):
+        condition = text[first:last]
+        if not enclosed(condition):
+            condition = f"({condition})"
+        found.append(("invert select", f"{text[:first]}!{condition}{text[last:]}"))
     return [(name, new) for name, new in found if new != text]
+
+
+OPENING = {")": "(", "]": "[", "}": "{"}
+# A ? in a based literal such as 4'b1?0? is a digit
+WILDCARD = re.compile(r"'[sS]?[bBoOhH][0-9a-fA-FxXzZ_?]*$")
+
+
+def enclosed(expression):
+    """Whether one pair of parentheses encloses the whole expression."""
+    if not (expression.startswith("(") and expression.endswith(")")):
+        return False
+    depth = 0
+    for index, character in enumerate(expression):
+        depth += {"(": 1, ")": -1}.get(character, 0)
+        if depth == 0 and index < len(expression) - 1:
+            return False
+    return True
+
+
+def select_conditions(text, start):
+    """Spans of the conditions of the ?: operators whose condition lies wholly on the line.
+
+    A condition reaches back to the nearest opening bracket, comma, ?, : or = at its
+    own depth, or to the assignment operator or a return. A condition that reaches the
+    start of a line without either may have begun on an earlier line and is left out.
+    """
+    code = strip_comment(text)
+    spans = []
+    for position, character in enumerate(code):
+        if (character != "?" or position < start or code[:position].count('"') % 2
+                or WILDCARD.search(code[:position])):
+            continue
+        depth = 0
+        index = position - 1
+        first = None
+        while index >= start:
+            character = code[index]
+            if character in OPENING:
+                depth += 1
+            elif character in "([{":
+                if depth == 0:
+                    first = index + 1
+                    break
+                depth -= 1
+            elif depth == 0 and (character in ",?" or (character == ":" and "::" not in
+                                                       code[index - 1:index + 2])
+                                 or (character == "=" and (index == 0 or code[index - 1] not in "=!<>")
+                                     and code[index + 1] != "=")):
+                first = index + 1
+                break
+            index -= 1
+        if first is None and depth == 0:
+            keyword = re.match(r"^\s*return\s", code[start:])
+            if start > 0:
+                first = start
+            elif keyword:
+                first = keyword.end()
+        if first is None:
+            continue
+        condition = code[first:position]
+        first += len(condition) - len(condition.lstrip())
+        last = first + len(condition.strip())
+        if last > first:
+            spans.append((first, last))
+    return spans
 
 
 VERIFICATION_MACROS = {"SYNTHESIS": "ifndef", "FORMAL": "ifdef"}
@@ -276,6 +347,9 @@ def main():
     parser.add_argument("--lines", action="append", default=[],
                         help="file:first-last,... to offer only those lines of the file, "
                         "for example the lines that a change touched")
+    parser.add_argument("--retake", action="store_true",
+                        help="also offer the lines that rows already name, each with the "
+                        "faults that none of its rows has, for example after a new operator")
     parser.add_argument("--control", type=int, default=None,
                         help="control rows of the count, overrides --kind")
     parser.add_argument("--shared", action="append", default=[],
@@ -301,7 +375,16 @@ def main():
             first, _, last = span.partition("-")
             numbers.update(range(int(first), int(last or first) + 1))
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {}
+    for row in rows:
+        taken.setdefault((row["file"], row["line"]), set()).add(row["new"])
+
+    def faults(file_name, number, text):
+        """Faults that a line can still be given, none if a row names it and no retake."""
+        drawn = taken.get((file_name, str(number)))
+        if drawn is not None and not arguments.retake:
+            return []
+        return [(name, new) for name, new in operators(text) if new.strip() not in (drawn or ())]
 
     # Candidate lines with at least one applicable fault
     candidates = {"control": [], "data": []}
@@ -320,14 +403,13 @@ def main():
                 continue
             if str(path) in only_lines and number not in only_lines[str(path)]:
                 continue
-            if (SKIP.search(text) or DECLARATION.match(text) or not text.strip()
-                    or (str(path), str(number)) in taken):
+            if SKIP.search(text) or DECLARATION.match(text) or not text.strip():
                 continue
             # A line that only feeds verification code cannot be seen by a test
             signals = assigned_signals(lines, number - 1)
             if signals and not signals & reads:
                 continue
-            if operators(text):
+            if faults(str(path), number, text):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 candidates[kind].append(f"{path}:{number}")
                 unit_at[f"{path}:{number}"] = units_of_lines[number - 1]
@@ -354,7 +436,8 @@ def main():
     for kind, location in drawn:
         file_name, number = location.rsplit(":", 1)
         text = pathlib.Path(file_name).read_text().splitlines()[int(number) - 1]
-        name, mutated = random.Random(f"{arguments.seed}:{location}").choice(operators(text))
+        name, mutated = random.Random(f"{arguments.seed}:{location}").choice(
+            faults(file_name, number, text))
         unit = unit_at[location]
         new_rows.append({
             "id": f"m{next_id:03d}", "unit": unit, "file": file_name, "line": number,
