@@ -2797,7 +2797,7 @@ Mutants
 =======
 
 ``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
-the tree and runs the row's test, which must fail. Of the 67 rows, 52 are
+the tree and runs the row's test, which must fail. Of the 70 rows, 55 are
 killed by their tests. Nine survive their tests and are proved equivalent by
 the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
 is valid), m014, m022, m024, m027, m040, m041, m050 and m069. m014 holds only
@@ -2806,8 +2806,8 @@ start, which the block never produces, tells it apart. No row is waived. The
 results of m001 to m068 come from the CI run that the README reports. m069 to
 m072 were drawn later and run on their own, one row at a time, with
 ``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``. m073 to
-m081 were run on their own in the same way, two rows at a time (see `SGM
-mode`_ below).
+m081 were run on their own in the same way, two rows at a time, and m082 to
+m084 one row at a time (see the subsection on SGM mode below).
 
 Three of these proofs say less than the others. m027 and m040 change logic
 that only the assertions read (the row-length counter of ``tmk_cwgt_census``
@@ -2925,11 +2925,12 @@ that the SGM weight forcing changed in ``tmk_vagg_issue`` and ``tmk_hagg_slot``
 list, the weight register of ``tmk_vagg_issue``, so the second draw gave one
 row instead of two. The line counts as control because it reads
 ``sgm_enable_i``, but its only fault changes the weight of a phantom column
-from 0 to all ones. The SGM selection itself (``sgm_enable_i ? CentreWeight :
-weight_i``) and the line of ``tmk_hagg_slot`` that forces the centre weight
-have no operator that applies, so no row reaches them. The draw adds ``sgm`` to
-the units of ``tools/mutants_draw.py``, so a draw over every unit picks other
-lines for a given seed than before. The rows in the table do not change.
+from 0 to all ones. No operator of that draw applied to the SGM selection
+itself (``sgm_enable_i ? SgmCentreWeight : weight_i``) or to the line of
+``tmk_hagg_slot`` that forces the centre weight, so m082 to m084 below were
+drawn for them once the script had an operator that does. The draw adds
+``sgm`` to the units of ``tools/mutants_draw.py``, so a draw over every unit
+picks other lines for a given seed than before. The rows in the table do not change.
 
 The rows were run with ``MUTANT_ROWS="m073 m074 m075 m076 m077 m078 m079 m080
 m081" MUTANT_JOBS=2 make mutants``, which took 165 s. The time is the wall time
@@ -2988,10 +2989,25 @@ of each row, two rows side by side on a shared machine.
      - ``unit-agg``
      - killed (MISMATCH of ``tb_agg`` on Sv at output (129, 1))
      - 39 s
+   * - m082
+     - ``tmk_vagg_issue.sv:123``, phantom select inverted
+     - ``unit-agg``
+     - killed (MISMATCH of ``tb_agg`` on Sv at output (0, 0))
+     - 43 s
+   * - m083
+     - ``tmk_hagg_slot.sv:149``, SGM centre weight select inverted
+     - ``unit-agg``
+     - killed (weight assertion of ``tmk_hagg_slot``)
+     - 34 s
+   * - m084
+     - ``tmk_vagg_issue.sv:123``, SGM centre weight select inverted
+     - ``unit-agg``
+     - killed (MISMATCH of ``tb_agg`` on Sv at output (0, 0))
+     - 36 s
 
-Six of the rows are stopped by an assertion in the design before the testbench
-compares anything. We ran the same builds by hand with ``+verilator+noassert``
-on seed 5. For m073, m077, m078 and m079, ``tb_sgm`` then reports a MISMATCH in
+Six of m073 to m081 are stopped by an assertion in the design before the
+testbench compares anything. We ran the same builds by hand with
+``+verilator+noassert`` on seed 5. For m073, m077, m078 and m079, ``tb_sgm`` then reports a MISMATCH in
 the first frame that has one. m075 and m080 pass there, and on seed 1213, so
 only the assertions kill them. Under m075 the left path marks a few stages
 valid after reset. That valid is read only by an assertion of ``tmk_sgm``, and
@@ -2999,6 +3015,37 @@ we expect the state it writes to be replaced before a pixel reads it, because
 the first pixel of a row starts from C. Under m080 the row count never equals
 the last row, so the last row also writes its path vectors, which no later row
 reads. Neither was proved equivalent at the outputs.
+
+The invert-select operator of ``tools/mutants_draw.py`` negates the condition
+of one ``?:`` operator, which is the same fault as swapping its arms, and
+leaves out a condition that starts a line, because it may have begun on the
+line before. ``--retake`` offers lines that rows already name, with only the
+faults that none of their rows has. Two draws with seed 82 over the lines that
+SGM mode changed in ``tmk_vagg_issue`` and ``tmk_hagg_slot`` gave m082 to
+m084, committed before any of them ran:
+
+.. code-block:: sh
+
+   python3 tools/mutants_draw.py --units vagg,hagg --seed 82 --kind control \
+     --count 2 --retake --files rtl/tmk_vagg_issue.sv,rtl/tmk_hagg_slot.sv \
+     --lines rtl/tmk_vagg_issue.sv:20,123 \
+     --lines rtl/tmk_hagg_slot.sv:22,149,191-193
+   python3 tools/mutants_draw.py --units vagg --seed 82 --kind control \
+     --count 1 --retake --files rtl/tmk_vagg_issue.sv \
+     --lines rtl/tmk_vagg_issue.sv:123
+
+The first draw gave the phantom select of line 123 (m082), so the second
+offered that line alone, whose only fault left is the SGM select (m084). Line
+192 of ``tmk_hagg_slot``, the copy of the select that only the weight
+assertion reads, gets no row. The rows were run with ``MUTANT_ROWS="m082 m083
+m084" MUTANT_JOBS=1 make mutants`` (115 s), and ``unit-agg`` passes on the
+unchanged tree. Each fault shows in the first frame, which is in ASW mode. m083
+is stopped by the assertion of ``tmk_hagg_slot`` that compares the stored
+weights with the select of line 192. Run by hand with ``+verilator+noassert``
+on seed 1, ``tb_agg`` reports a MISMATCH of H at output (0, 0) (Wt 20 against
+5852). Lines with a conditional operator are now candidates, so a draw with an
+earlier seed picks other lines than it did. The rows in the table do not
+change.
 
 Refactoring and layout carry
 ============================
