@@ -511,6 +511,24 @@ module tmk_sgm_path
         group_i.group
     );
 
+  // P2 of each vector in flight
+  // The bounds take the P2 that a vector was formed with. Vectors in flight at
+  // a frame start leave in its cycle, when cfg_i already holds the next P2.
+  logic [SgmPathLatency-1:0][SgmPenaltyWidth-1:0] taken_penalty_q;
+  wide_t path_limit;
+  wide_t minimum_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_penalty_q <= '0;
+    end else begin
+      taken_penalty_q <= {taken_penalty_q[SgmPathLatency-2:0], cfg_i.sgm_p2};
+    end
+  end
+
+  assign path_limit    = wide_t'(CensusPointCount) + wide_t'(taken_penalty_q[SgmPathLatency-1]);
+  assign minimum_limit = wide_t'(CensusPointCount) + wide_t'(taken_penalty_q[WriteStage+1]);
+
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i |-> group_i.cost[l] <= sgm_cost_t'(CensusPointCount));
@@ -520,14 +538,12 @@ module tmk_sgm_path
     else $error("tmk_sgm_path: A below M in lane %0d", l);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      path_valid_o |-> path_o[l] <= sgm_path_t'(SgmPathBound) &&
-      wide_t'(path_o[l]) <= wide_t'(CensusPointCount) + penalty_large)
+      path_valid_o |-> path_o[l] <= sgm_path_t'(SgmPathBound) && wide_t'(path_o[l]) <= path_limit)
     else $error("tmk_sgm_path: L %0d beyond its bound in lane %0d", path_o[l], l);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    word_valid && write_control.pixel_end |->
-    wide_t'(running_q) <= wide_t'(CensusPointCount) + penalty_large)
+    word_valid && write_control.pixel_end |-> wide_t'(running_q) <= minimum_limit)
   else $error("tmk_sgm_path: M %0d beyond its bound", running_q);
 
   // Queues
