@@ -1,7 +1,48 @@
-// Unit testbench of tmk_sel against a behavioural model of the selection rules
+// Unit testbench of tmk_sel against a behavioural model of the selection rules (ASW
+// mode) and against the reference model through DPI (SGM mode)
 
 module tb_sel;
   import tmk_pkg::*;
+
+  import "DPI-C" function void tb_sel_model_frame(
+    input int width,
+    input int height,
+    input int levels
+  );
+  import "DPI-C" function int tb_sel_model_total_weight();
+  import "DPI-C" function void tb_sel_model_cost(
+    input int index,
+    input int cost
+  );
+  import "DPI-C" function int tb_sel_model_paths(
+    input int p1,
+    input int p2
+  );
+  import "DPI-C" function int tb_sel_model_sum(input int index);
+  import "DPI-C" function void tb_sel_model_set_sum(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int tb_sel_model_left(
+    input  int x,
+    input  int y,
+    input  int ratio,
+    input  int floor,
+    input  int refine,
+    input  int gain,
+    output int disparity,
+    output int winner,
+    output int confidence,
+    output int unique_fail,
+    output int margin_fail,
+    output int has_second,
+    output int best,
+    output int second
+  );
+  import "DPI-C" function int tb_sel_model_right(
+    input int xr,
+    input int y
+  );
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Bound = HSumBound;
@@ -358,6 +399,7 @@ module tb_sel;
 
   task automatic build_frame(int w, int h, int d, int unsigned r, bit refine_on, int conf_gain,
                              int pattern_weight);
+    sgm_mode = 1'b0;
     width = w;
     height = h;
     ndisp = d;
@@ -393,6 +435,7 @@ module tb_sel;
     groups.delete();
     expect_left.delete();
     expect_right.delete();
+    if (sgm_mode) push_sums();
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
         for (int g = 0; g < ndisp / 16; g++) begin
@@ -409,9 +452,11 @@ module tb_sel;
           item.frame_last = (x == width - 1) && (y == height - 1);
           groups.push_back(item);
         end
-        expect_left.push_back(model_left(x, y));
+        expect_left.push_back(sgm_mode ? sgm_left(x, y) : model_left(x, y));
       end
-      for (int xr = 0; xr < width; xr++) expect_right.push_back(model_right(xr, y));
+      for (int xr = 0; xr < width; xr++) begin
+        expect_right.push_back(sgm_mode ? sgm_right(xr, y) : model_right(xr, y));
+      end
     end
   endtask
 
@@ -453,6 +498,16 @@ module tb_sel;
     value.conf_gain = 3'(gain);
     value.lr_enable = 1'b1;
     value.median_enable = 1'b1;
+    if (sgm_mode) begin
+      value.sgm_enable = 1'b1;
+      value.sgm_p1 = SgmPenaltyWidth'(sgm_p1);
+      value.sgm_p2 = SgmPenaltyWidth'(sgm_p2);
+      value.lr_enable = sgm_lr_enable;
+      value.lr_threshold = DispWidth'(sgm_lr_threshold);
+      value.median_enable = sgm_median_enable;
+      value.outside_invalid = sgm_outside_invalid;
+      value.census_count = ($clog2(CensusPointCount + 1))'(sgm_census_count);
+    end
     return value;
   endfunction
 
@@ -706,6 +761,10 @@ module tb_sel;
   // Abort in mid-frame, then a clean frame
   task automatic run_abort(string name);
     build_frame(64, 3, 64, 20, 1'b1, 1, 30);
+    abort_frame(name);
+  endtask
+
+  task automatic abort_frame(string name);
     in_pace  = PaceRandom;
     out_pace = PaceRandom;
     @(posedge clk);
@@ -736,6 +795,10 @@ module tb_sel;
   // Reset in mid-frame, the results of the frame are dropped
   task automatic run_reset(string name);
     build_frame(96, 3, 128, 16, 1'b1, 2, 50);
+    reset_frame(name);
+  endtask
+
+  task automatic reset_frame(string name);
     in_pace  = PaceFull;
     out_pace = PaceRandom;
     @(posedge clk);
@@ -760,6 +823,563 @@ module tb_sel;
     rst_n <= 1'b1;
     @(posedge clk);
     $display("%s: reset after %0d groups", name, sent);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SGM mode
+  // ---------------------------------------------------------------------------
+
+  // S patterns of one pixel, over the candidates unless named otherwise
+  typedef enum int {
+    SgmRandom,
+    SgmFlat,
+    SgmZero,
+    SgmBound,
+    SgmLowAtZero,
+    SgmLowAtTop,
+    SgmPairTie,
+    SgmSecondTie,
+    SgmParabola,
+    SgmRatio,
+    SgmMarginEdge,
+    SgmMaskedLow,
+    SgmPatternCount
+  } sgm_pattern_e;
+
+  // Cover points of SGM mode, each must be hit at least once
+  typedef enum int {
+    SgmCoverPathSum,
+    SgmCoverSumAtBound,
+    SgmCoverBestAtBound,
+    SgmCoverAllEqual,
+    SgmCoverWinnerAtZero,
+    SgmCoverWinnerAtTop,
+    SgmCoverWinnerAtEdge,
+    SgmCoverWinnerTie,
+    SgmCoverSecondAbsent,
+    SgmCoverSecondTie,
+    SgmCoverMaskedLow,
+    SgmCoverUniqueFail,
+    SgmCoverUniqueEqual,
+    SgmCoverMarginFail,
+    SgmCoverMarginEqual,
+    SgmCoverMarginOnly,
+    SgmCoverRefined,
+    SgmCoverRefineEdgeHigh,
+    SgmCoverConfFull,
+    SgmCoverConfSaturated,
+    SgmCoverRightTie,
+    SgmCoverRightCut,
+    SgmCoverRightTop,
+    SgmCoverPoints
+  } sgm_cover_e;
+
+  int unsigned sgm_hits[SgmCoverPoints];
+
+  localparam int unsigned SgmBoundValue = SgmSumBound;
+
+  // Frame settings of SGM mode, in the configuration only while sgm_mode is set
+  bit sgm_mode = 1'b0;
+  int sgm_p1 = 0;
+  int sgm_p2 = 0;
+  int sgm_census_count = 6;
+  bit sgm_lr_enable = 1'b1;
+  int sgm_lr_threshold = 0;
+  bit sgm_median_enable = 1'b1;
+  bit sgm_outside_invalid = 1'b0;
+  // Pattern of every patterned pixel, or any pattern when negative
+  int sgm_only_pattern = -1;
+  int sgm_model_errors = 0;
+
+  // Left result of the reference model, checked against the rules of model_left too
+  function automatic tmk_left_res_t sgm_left(int x, int y);
+    tmk_left_res_t res;
+    tmk_left_res_t rules;
+    int unsigned saved[CoverPoints];
+    int disparity;
+    int winner;
+    int confidence;
+    int unique_fail;
+    int margin_fail;
+    int has_second;
+    int best;
+    int second;
+    int dmax;
+    if (tb_sel_model_left(
+            x,
+            y,
+            int'(ratio),
+            int'(margin_floor),
+            int'(refine),
+            gain,
+            disparity,
+            winner,
+            confidence,
+            unique_fail,
+            margin_fail,
+            has_second,
+            best,
+            second
+        ) != 0) begin
+      $error("MISMATCH reference model refused pixel (%0d, %0d)", x, y);
+      sgm_model_errors++;
+      errors++;
+    end
+    res.disp = OutDispWidth'(disparity);
+    res.d1 = DispWidth'(winner);
+    res.conf = ConfWidth'(confidence);
+    res.invalid = unique_fail != 0 || margin_fail != 0 || inv_left[y*width+x];
+    res.x = coord_t'(x);
+    res.y = coord_t'(y);
+    res.frame_last = (x == width - 1) && (y == height - 1);
+
+    // The same pixel under the selection rules of this testbench, without their cover counts
+    saved = hits;
+    rules = model_left(x, y);
+    hits = saved;
+    if (rules !== res) begin
+      $error("reference model and testbench rules differ at (%0d, %0d): model %p, rules %p", x, y,
+             res, rules);
+      sgm_model_errors++;
+      errors++;
+    end
+
+    dmax = min2(ndisp - 1, x);
+    begin
+      bit all_equal;
+      bit at_bound;
+      bit masked_low;
+      all_equal = dmax >= 2;
+      at_bound  = 1'b0;
+      for (int d = 0; d <= dmax; d++) begin
+        if (cost_at(x, y, d) != cost_at(x, y, 0)) all_equal = 1'b0;
+        if (cost_at(x, y, d) == longint'(SgmBoundValue)) at_bound = 1'b1;
+      end
+      masked_low = 1'b0;
+      for (int d = dmax + 1; d < ndisp; d++) begin
+        if (cost_at(x, y, d) < longint'(best)) masked_low = 1'b1;
+      end
+      if (all_equal) sgm_hits[SgmCoverAllEqual]++;
+      if (at_bound) sgm_hits[SgmCoverSumAtBound]++;
+      if (masked_low) sgm_hits[SgmCoverMaskedLow]++;
+    end
+    if (best == SgmBoundValue) sgm_hits[SgmCoverBestAtBound]++;
+    if (winner == 0 && dmax > 0) sgm_hits[SgmCoverWinnerAtZero]++;
+    if (winner == ndisp - 1) sgm_hits[SgmCoverWinnerAtTop]++;
+    if (winner == x && x > 0 && x < ndisp - 1) sgm_hits[SgmCoverWinnerAtEdge]++;
+    if (winner < dmax && cost_at(x, y, winner + 1) == longint'(best)) begin
+      sgm_hits[SgmCoverWinnerTie]++;
+    end
+    if (has_second == 0) sgm_hits[SgmCoverSecondAbsent]++;
+    if (has_second != 0 && second == best) sgm_hits[SgmCoverSecondTie]++;
+    if (unique_fail != 0) sgm_hits[SgmCoverUniqueFail]++;
+    if (has_second != 0 && ratio != 0 && second != 0 &&
+        256 * longint'(best) == (256 - longint'(ratio)) * longint'(second)) begin
+      sgm_hits[SgmCoverUniqueEqual]++;
+    end
+    if (margin_fail != 0) sgm_hits[SgmCoverMarginFail]++;
+    if (has_second != 0 && margin_floor != 0 && second - best == int'(margin_floor)) begin
+      sgm_hits[SgmCoverMarginEqual]++;
+    end
+    if (margin_fail != 0 && ratio != 0 && unique_fail == 0) sgm_hits[SgmCoverMarginOnly]++;
+    if (refine && winner > 0 && winner < dmax) begin
+      sgm_hits[SgmCoverRefined]++;
+      if (disparity - 16 * winner == 8 || 16 * winner - disparity == 8) begin
+        sgm_hits[SgmCoverRefineEdgeHigh]++;
+      end
+    end
+    if (has_second != 0 && best == 0 && second != 0) sgm_hits[SgmCoverConfFull]++;
+    if (has_second != 0 && second != 0 && best != 0 && gain != 0 &&
+        ((256 * (second - best) / second) << gain) > 255) begin
+      sgm_hits[SgmCoverConfSaturated]++;
+    end
+    return res;
+  endfunction
+
+  // Right result of the reference model, checked against the rules of model_right too
+  function automatic tmk_right_res_t sgm_right(int xr, int y);
+    tmk_right_res_t res;
+    tmk_right_res_t rules;
+    int unsigned saved[CoverPoints];
+    int disparity;
+    int limit;
+    longint lowest;
+    int at_lowest;
+    disparity = tb_sel_model_right(xr, y);
+    res.disp = DispWidth'(disparity);
+    res.inv_right = inv_right[y*width+xr];
+    res.x = coord_t'(xr);
+    res.y = coord_t'(y);
+    res.frame_last = (xr == width - 1) && (y == height - 1);
+
+    saved = hits;
+    rules = model_right(xr, y);
+    hits = saved;
+    if (rules !== res) begin
+      $error("reference model and testbench rules differ at right (%0d, %0d): model %p, rules %p",
+             xr, y, res, rules);
+      sgm_model_errors++;
+      errors++;
+    end
+
+    limit  = min2(ndisp - 1, width - 1 - xr);
+    lowest = cost_at(xr, y, 0);
+    for (int d = 1; d <= limit; d++) begin
+      if (cost_at(xr + d, y, d) < lowest) lowest = cost_at(xr + d, y, d);
+    end
+    at_lowest = 0;
+    for (int d = 0; d <= limit; d++) begin
+      if (cost_at(xr + d, y, d) == lowest) at_lowest++;
+    end
+    if (at_lowest > 1) sgm_hits[SgmCoverRightTie]++;
+    if (limit < ndisp - 1) sgm_hits[SgmCoverRightCut]++;
+    if (disparity == ndisp - 1) sgm_hits[SgmCoverRightTop]++;
+    return res;
+  endfunction
+
+  // The frame's S values, as the testbench holds them, into the model
+  task automatic push_sums();
+    for (int i = 0; i < width * height * ndisp; i++) tb_sel_model_set_sum(i, int'(cost[i]));
+  endtask
+
+  // A penalty with a third of the draws at 0 or 127
+  function automatic int draw_penalty();
+    case ($urandom_range(
+        5, 0
+    ))
+      0: return 0;
+      1: return (1 << SgmPenaltyWidth) - 1;
+      default: return $urandom_range((1 << SgmPenaltyWidth) - 1, 0);
+    endcase
+  endfunction
+
+  // Census costs of one pixel for the path sum. A right column left of column 0
+  // costs N, the census point count.
+  task automatic fill_census(int x, int y, int truth, int kind);
+    int base;
+    int level;
+    base  = (y * width + x) * ndisp;
+    level = $urandom_range(sgm_census_count, 0);
+    for (int d = 0; d < ndisp; d++) begin
+      int value;
+      case (kind)
+        0: value = $urandom_range(sgm_census_count, 0);
+        1: begin
+          value = (d > truth ? d - truth : truth - d) * $urandom_range(4, 1) + $urandom_range(2, 0);
+        end
+        2: value = level;
+        3: value = 0;
+        default: value = sgm_census_count - $urandom_range(1, 0);
+      endcase
+      if (value > sgm_census_count) value = sgm_census_count;
+      if (value < 0) value = 0;
+      if (d > x) value = sgm_census_count;
+      tb_sel_model_cost((y * width + x) * ndisp + d, value);
+    end
+  endtask
+
+  // S of one pixel replaced by a pattern, every value within 0 to SgmSumBound
+  task automatic fill_sgm_pixel(int x, int y, sgm_pattern_e pattern);
+    int base;
+    int dmax;
+    int centre;
+    int unsigned level;
+    base   = (y * width + x) * ndisp;
+    dmax   = min2(ndisp - 1, x);
+    centre = $urandom_range(dmax, 0);
+    case (pattern)
+      SgmRandom: begin
+        for (int d = 0; d <= dmax; d++) cost[base+d] = $urandom_range(SgmBoundValue, 0);
+      end
+      SgmFlat: begin
+        level = $urandom_range(SgmBoundValue, 0);
+        for (int d = 0; d <= dmax; d++) cost[base+d] = level;
+      end
+      SgmZero: begin
+        for (int d = 0; d <= dmax; d++) cost[base+d] = 0;
+      end
+      SgmBound: begin
+        bit exact;
+        exact = $urandom_range(1, 0) == 1;
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = exact ? SgmBoundValue : SgmBoundValue - $urandom_range(3, 0);
+        end
+      end
+      SgmLowAtZero, SgmLowAtTop: begin
+        int low;
+        low   = (pattern == SgmLowAtZero) ? 0 : dmax;
+        level = $urandom_range(40, 0);
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = level + 1 + $urandom_range(SgmBoundValue - level - 1, 0);
+        end
+        cost[base+low] = level;
+      end
+      SgmPairTie: begin
+        level = $urandom_range(300, 0);
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = level + 1 + $urandom_range(SgmBoundValue - level - 1, 0);
+        end
+        cost[base+centre] = level;
+        if (centre < dmax) cost[base+centre+1] = level;
+      end
+      SgmSecondTie: begin
+        int other;
+        level = $urandom_range(SgmBoundValue - 1, 0);
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = level + 1 + $urandom_range(SgmBoundValue - level - 1, 0);
+        end
+        cost[base+centre] = level;
+        other = $urandom_range(dmax, 0);
+        if (other - centre >= 2 || centre - other >= 2) cost[base+other] = level;
+      end
+      SgmParabola: begin
+        int unsigned curve;
+        curve = $urandom_range(20, 1);
+        level = $urandom_range(100, 0);
+        for (int d = 0; d <= dmax; d++) begin
+          longint value;
+          int square;
+          square = (d - centre) * (d - centre);
+          value = longint'(level) + longint'(curve) * longint'(square) +
+              longint'($urandom_range(curve, 0));
+          cost[base+d] = int'((value > longint'(SgmBoundValue)) ? longint'(SgmBoundValue) : value);
+        end
+      end
+      SgmRatio: begin
+        // Second cost at the limit of the ratio test, or one either side
+        int unsigned c1;
+        int unsigned c2;
+        int other;
+        c1 = $urandom_range((300 * (256 - ratio)) / 256, 0);
+        c2 = int'((longint'(c1) * 256) / (256 - longint'(ratio)));
+        c2 = c2 + $urandom_range(2, 0) - 1;
+        if (c2 < c1) c2 = c1;
+        if (c2 > SgmBoundValue) c2 = SgmBoundValue;
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = (c2 == SgmBoundValue) ? c2 :
+              c2 + 1 + $urandom_range(SgmBoundValue - c2 - 1, 0);
+        end
+        cost[base+centre] = c1;
+        other = $urandom_range(dmax, 0);
+        if (other - centre >= 2 || centre - other >= 2) cost[base+other] = c2;
+      end
+      SgmMarginEdge: begin
+        // Gap between the best two at the margin floor, or one below it
+        int unsigned c1;
+        int unsigned c2;
+        int other;
+        c1 = $urandom_range(SgmBoundValue - margin_floor, 0);
+        c2 = c1 + margin_floor;
+        if (c2 > c1 && $urandom_range(1, 0) == 1) c2 = c2 - 1;
+        for (int d = 0; d <= dmax; d++) begin
+          cost[base+d] = (c2 == SgmBoundValue) ? c2 :
+              c2 + 1 + $urandom_range(SgmBoundValue - c2 - 1, 0);
+        end
+        cost[base+centre] = c1;
+        other = $urandom_range(dmax, 0);
+        if (other - centre >= 2 || centre - other >= 2) cost[base+other] = c2;
+      end
+      SgmMaskedLow: begin
+        // Lower sums beyond the candidates, which must never win
+        for (int d = 0; d <= dmax; d++) cost[base+d] = 100 + $urandom_range(SgmBoundValue - 100, 0);
+        for (int d = dmax + 1; d < ndisp; d++) cost[base+d] = $urandom_range(3, 0);
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // An SGM frame: census costs drawn here, S from the model's path sum, then
+  // patterns of S on a share of the pixels. Every pixel has the total weight of
+  // SGM mode.
+  task automatic build_sgm_frame(int w, int h, int d, int unsigned r, int unsigned f, bit refine_on,
+                                 int conf_gain, int pattern_weight);
+    int base_truth;
+    sgm_mode = 1'b1;
+    width = w;
+    height = h;
+    ndisp = d;
+    ratio = r;
+    margin_floor = f;
+    refine = refine_on;
+    gain = conf_gain;
+    sgm_p1 = draw_penalty();
+    sgm_p2 = draw_penalty();
+    case ($urandom_range(
+        2, 0
+    ))
+      0: sgm_census_count = CensusPointCount;
+      1: sgm_census_count = 6;
+      default: sgm_census_count = $urandom_range(CensusPointCount, 1);
+    endcase
+    sgm_lr_enable = 1'($urandom_range(1, 0));
+    sgm_lr_threshold = $urandom_range(1, 0) == 1 ? 0 : $urandom_range(ndisp - 1, 0);
+    sgm_median_enable = 1'($urandom_range(1, 0));
+    sgm_outside_invalid = 1'($urandom_range(1, 0));
+    cost = new[w * h * d];
+    inv_left = new[w * h];
+    weight = new[w * h];
+    inv_right = new[w * h];
+
+    tb_sel_model_frame(w, h, d);
+    base_truth = $urandom_range(ndisp - 1, 0);
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        int kind;
+        kind = $urandom_range(9, 0);
+        kind = (kind < 5) ? 1 : (kind < 7) ? 0 : (kind == 7) ? 2 : (kind == 8) ? 3 : 4;
+        fill_census(x, y, (base_truth + x / 8 + y) % ndisp, kind);
+        weight[y*w+x] = SgmTotalWeight;
+        inv_left[y*w+x] = $urandom_range(9, 0) == 0;
+        inv_right[y*w+x] = $urandom_range(9, 0) == 0;
+      end
+    end
+    if (tb_sel_model_paths(sgm_p1, sgm_p2) != 0) begin
+      $error("reference model refused the path sum, P1 %0d P2 %0d", sgm_p1, sgm_p2);
+      sgm_model_errors++;
+      errors++;
+    end
+    for (int i = 0; i < w * h * d; i++) begin
+      cost[i] = tb_sel_model_sum(i);
+      if (cost[i] > SgmBoundValue) begin
+        $error("path sum %0d above the bound of S", cost[i]);
+        errors++;
+      end
+    end
+
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        if ($urandom_range(99, 0) < pattern_weight) begin
+          if (sgm_only_pattern >= 0) begin
+            fill_sgm_pixel(x, y, sgm_pattern_e'(sgm_only_pattern));
+          end else begin
+            fill_sgm_pixel(x, y, sgm_pattern_e'($urandom_range(SgmPatternCount - 1, 0)));
+          end
+        end else begin
+          sgm_hits[SgmCoverPathSum]++;
+        end
+      end
+    end
+  endtask
+
+  task automatic run_sgm_frame(string name, int w, int h, int d, int unsigned r, int unsigned f,
+                               bit refine_on, int conf_gain, int pattern_weight, pace_e inp,
+                               pace_e outp, bit expect_full_rate);
+    build_sgm_frame(w, h, d, r, f, refine_on, conf_gain, pattern_weight);
+    pack_frame();
+    drive_frame(name, inp, outp, expect_full_rate);
+  endtask
+
+  // Directed SGM pixel: c1 at d1, c2 at d2 (none for d2 < 0), rest elsewhere,
+  // the masked disparities included. want_fail is worked out from the rules.
+  task automatic set_sgm_case(int x, int y, int d1, int unsigned c1, int d2, int unsigned c2,
+                              int unsigned rest, bit want_fail);
+    int base;
+    tmk_left_res_t res;
+    base = (y * width + x) * ndisp;
+    for (int d = 0; d < ndisp; d++) cost[base+d] = rest;
+    cost[base+d1] = c1;
+    if (d2 >= 0) cost[base+d2] = c2;
+    inv_left[y*width+x] = 1'b0;
+    for (int d = 0; d < ndisp; d++) tb_sel_model_set_sum(base + d, int'(cost[base+d]));
+    res = sgm_left(x, y);
+    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+      $error(
+          "directed SGM case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
+          x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
+      errors++;
+    end
+  endtask
+
+  // Ties, edges, the bound of S and the limits of both tests on row 0 at 32
+  // levels and 48 columns, random pixels elsewhere
+  task automatic run_sgm_directed(string name, int unsigned r, int unsigned f);
+    int unsigned level;
+    bit on;
+    bit floor_on;
+    build_sgm_frame(48, 2, 32, r, f, 1'($urandom_range(1, 0)), $urandom_range(7, 0), 40);
+    on = r != 0;
+    floor_on = f != 0;
+
+    // No second cost at the left edge, the minimum beside it
+    set_sgm_case(0, 0, 0, 0, -1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(1, 0, 0, 0, 1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(2, 0, 1, 0, 2, 0, 1, 1'b0);
+
+    // All candidates equal: random, at the bound and at 0
+    level = $urandom_range(SgmBoundValue, 0);
+    set_sgm_case(3, 0, 0, level, -1, 0, level, on || floor_on);
+    set_sgm_case(4, 0, 0, SgmBoundValue, -1, 0, SgmBoundValue, on || floor_on);
+    set_sgm_case(5, 0, 0, 0, -1, 0, 0, on || floor_on);
+
+    // Minimum at 0, at dmax = x and at ndisp - 1, alone and in a pair
+    set_sgm_case(6, 0, 0, 0, -1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(7, 0, 7, 0, -1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(40, 0, 31, 0, -1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(41, 0, 30, 0, 31, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(42, 0, 0, 0, 1, 0, SgmBoundValue, 1'b0);
+    set_sgm_case(47, 0, 31, SgmBoundValue - 1, -1, 0, SgmBoundValue, on || f > 1);
+
+    // Ties of the second cost, just outside d1 - 1 to d1 + 1 and far away
+    set_sgm_case(9, 0, 3, 1, 9, 1, SgmBoundValue, on || floor_on);
+    set_sgm_case(11, 0, 5, 17, 7, 17, SgmBoundValue, on || floor_on);
+    set_sgm_case(13, 0, 5, SgmBoundValue - 1, 12, SgmBoundValue - 1, SgmBoundValue, on || floor_on);
+
+    // Lower sums beyond x, which are not candidates
+    set_sgm_case(10, 0, 4, 1, -1, 0, SgmBoundValue, 1'b0);
+    for (int d = 11; d < ndisp; d++) cost[(10*ndisp)+d] = 0;
+
+    // Both sides of the ratio limit
+    case (r)
+      1: begin
+        set_sgm_case(16, 0, 4, 255, 10, 256, SgmBoundValue, 1'b1);
+        set_sgm_case(17, 0, 4, 254, 10, 255, SgmBoundValue, f > 1);
+        set_sgm_case(18, 0, 4, 0, 10, 1, SgmBoundValue, f > 1);
+      end
+      3: begin
+        set_sgm_case(16, 0, 4, 85, 10, 86, SgmBoundValue, 1'b1);
+        set_sgm_case(17, 0, 4, 84, 10, 85, SgmBoundValue, f > 1);
+      end
+      16: begin
+        set_sgm_case(16, 0, 4, 15, 10, 16, SgmBoundValue, 1'b1);
+        set_sgm_case(17, 0, 4, 14, 10, 15, SgmBoundValue, f > 1);
+        set_sgm_case(18, 0, 4, 567, 10, SgmBoundValue, SgmBoundValue, 1'b1);
+        set_sgm_case(19, 0, 4, 566, 10, SgmBoundValue, SgmBoundValue, f > 38);
+      end
+      255: begin
+        set_sgm_case(16, 0, 4, 1, 10, 256, SgmBoundValue, 1'b1);
+        set_sgm_case(17, 0, 4, 1, 10, 257, SgmBoundValue, 1'b0);
+        set_sgm_case(18, 0, 4, 0, 10, 1, SgmBoundValue, f > 1);
+        set_sgm_case(19, 0, 4, 2, 10, SgmBoundValue, SgmBoundValue, 1'b0);
+      end
+      default: begin
+      end
+    endcase
+
+    // Both sides of the margin floor, in units of S, with the best cost at 0
+    // (which the ratio test passes) and with the second cost one below the bound
+    if (f != 0) begin
+      set_sgm_case(20, 0, 4, 0, 10, f, SgmBoundValue, 1'b0);
+      set_sgm_case(21, 0, 4, 0, 10, f - 1, SgmBoundValue, 1'b1);
+      set_sgm_case(22, 0, 12, SgmBoundValue - 1 - f, 20, SgmBoundValue - 1, SgmBoundValue,
+                   on && 256 * (SgmBoundValue - 1 - f) >= (256 - r) * (SgmBoundValue - 1));
+      set_sgm_case(23, 0, 12, SgmBoundValue - f, 20, SgmBoundValue - 1, SgmBoundValue, 1'b1);
+    end
+
+    pack_frame();
+    drive_frame(name, PaceRandom, PaceRandom, 1'b0);
+  endtask
+
+  task automatic run_sgm_abort(string name);
+    build_sgm_frame(64, 3, 64, 20, 3, 1'b1, 1, 40);
+    pack_frame();
+    abort_frame(name);
+  endtask
+
+  task automatic run_sgm_reset(string name);
+    build_sgm_frame(96, 3, 128, 16, 0, 1'b1, 2, 40);
+    pack_frame();
+    reset_frame(name);
   endtask
 
   initial begin
@@ -820,12 +1440,77 @@ module tb_sel;
     run_frame("after_reset", 64, 3, 96, 30, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
     run_frame("after_abort", 48, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
 
+    // SGM mode, the total weight of the reference model
+    if (tb_sel_model_total_weight() != int'(SgmTotalWeight)) begin
+      $error("SgmTotalWeight %0d differs from the reference model's %0d", SgmTotalWeight,
+             tb_sel_model_total_weight());
+      errors++;
+    end
+    // Full rate at eight groups on path sums
+    run_sgm_frame("sgm_full_rate_128", 272, 3, 128, 0, 0, 1'b1, 0, 30, PaceFull, PaceFull, 1'b1);
+    run_sgm_frame("sgm_full_rate_narrow", 64, 3, 128, 16, 4, 1'b1, 2, 50, PaceFull, PaceFull, 1'b1);
+    // Every ndisp, random ratios and floors, half of each off
+    for (int d = 16; d <= 128; d += 16) begin
+      int unsigned sgm_ratio;
+      int unsigned sgm_floor;
+      sgm_ratio = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(255, 1);
+      sgm_floor = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(255, 1);
+      run_sgm_frame($sformatf("sgm_patterns_d%0d", d), 16 * $urandom_range(12, 1), 2, d, sgm_ratio,
+                    sgm_floor, 1'($urandom_range(1, 0)), $urandom_range(7, 0), 70, PaceRandom,
+                    PaceRandom, 1'b0);
+    end
+    // Path sums alone, stalls and gaps
+    run_sgm_frame("sgm_paths_d64", 96, 4, 64, 16, 0, 1'b1, 1, 0, PaceRandom, PaceRandom, 1'b0);
+    run_sgm_frame("sgm_paths_d128", 160, 3, 128, 0, 2, 1'b1, 3, 0, PaceFull, PaceRandom, 1'b0);
+    run_sgm_frame("sgm_bursty_48", 96, 4, 48, 100, 8, 1'b1, 1, 60, PaceBursty, PaceBursty, 1'b0);
+    run_sgm_frame("sgm_fast_16", 48, 4, 16, 10, 1, 1'b1, 4, 60, PaceFull, PaceFull, 1'b0);
+    run_sgm_frame("sgm_narrow_16x128", 16, 5, 128, 64, 0, 1'b1, 5, 60, PaceRandom, PaceBursty,
+                  1'b0);
+    run_sgm_frame("sgm_refine_off", 80, 2, 64, 0, 0, 1'b0, 7, 60, PaceRandom, PaceRandom, 1'b0);
+    // Minima at the top of the range and sums at their bound
+    sgm_only_pattern = SgmLowAtTop;
+    run_sgm_frame("sgm_top_d32", 64, 3, 32, 16, 0, 1'b1, 1, 70, PaceRandom, PaceRandom, 1'b0);
+    run_sgm_frame("sgm_top_d128", 160, 2, 128, 0, 0, 1'b1, 0, 70, PaceFull, PaceRandom, 1'b0);
+    sgm_only_pattern = SgmBound;
+    run_sgm_frame("sgm_bound_d48", 64, 2, 48, 1, 1, 1'b1, 2, 80, PaceRandom, PaceRandom, 1'b0);
+    sgm_only_pattern = SgmFlat;
+    run_sgm_frame("sgm_flat_d16", 48, 3, 16, 16, 0, 1'b1, 0, 80, PaceRandom, PaceRandom, 1'b0);
+    sgm_only_pattern = -1;
+    // Ties and limits of the uniqueness and margin tests
+    run_sgm_directed("sgm_unique_r0", 0, 0);
+    run_sgm_directed("sgm_unique_r1", 1, 0);
+    run_sgm_directed("sgm_unique_r3", 3, 0);
+    run_sgm_directed("sgm_unique_r16", 16, 0);
+    run_sgm_directed("sgm_unique_r255", 255, 0);
+    run_sgm_directed("sgm_margin_f1_r0", 0, 1);
+    run_sgm_directed("sgm_margin_f45_r16", 16, 45);
+    run_sgm_directed("sgm_margin_f255_r0", 0, 255);
+    run_sgm_directed("sgm_margin_f255_r1", 1, 255);
+    // Abort and reset in SGM mode, then clean frames of both modes
+    run_sgm_abort("sgm_abort");
+    run_sgm_frame("sgm_after_abort", 48, 2, 64, 12, 5, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
+    run_sgm_reset("sgm_reset_mid_frame");
+    run_sgm_frame("sgm_after_reset", 64, 3, 96, 30, 0, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
+    margin_floor = 0;
+    run_frame("asw_after_sgm", 64, 3, 64, 20, 1'b1, 1, 60, PaceRandom, PaceRandom, 1'b0);
+
     for (int k = 0; k < CoverPoints; k++) begin
       $display("cover %s: %0d", cover_e'(k), hits[k]);
       if (hits[k] == 0) begin
         $error("cover point %s never hit", cover_e'(k));
         errors++;
       end
+    end
+
+    for (int k = 0; k < SgmCoverPoints; k++) begin
+      $display("cover %s: %0d", sgm_cover_e'(k), sgm_hits[k]);
+      if (sgm_hits[k] == 0) begin
+        $error("cover point %s never hit", sgm_cover_e'(k));
+        errors++;
+      end
+    end
+    if (sgm_model_errors != 0) begin
+      $display("tb_sel: %0d reference model errors in SGM mode", sgm_model_errors);
     end
 
     if (errors != 0) begin
