@@ -2240,6 +2240,28 @@ unless the expected sums reached above 255, above 511 and the bound. The
 assertions of ``tmk_sgm`` and its path modules run in every frame, among them
 the read-before-write order of each path memory.
 
+Unit testbench of the selection unit
+------------------------------------
+
+``make unit-sel`` runs ``tb_sel`` (``dv/unit/sel``) on ``tmk_sel`` with the
+seeds 11, 2027 and 604 (``SEL_SEED_SGM``), each over the whole frame list. The
+ASW frames take their expected results from the testbench's own model of the
+selection rules. The SGM frames that follow draw census costs (``N`` for a
+right column left of column 0) and the penalties, get ``S`` from
+``sgm_path_sum`` of the reference model through DPI, and then replace ``S`` of
+some pixels by patterns within 0 to 604. Every group carries ``total_weight``
+512, and the expected left and right results come from the model's
+``select_disparity`` and right view on the same sums. The testbench's rules
+check the model on every pixel as well, and a disagreement fails the run.
+
+The SGM frames cover 16 to 128 levels, full rate at 128 levels with no input
+stall allowed, random input and output stalls, ties, flat and zero pixels,
+sums at 604, minima at 0, at ``x`` and at ``ndisp - 1``, lower sums on the
+disparities beyond ``x``, both sides of the ratio limit at ratios 1, 3, 16 and
+255 and of the margin floor at 1, 45 and 255, random left-right and median
+settings, and an abort and a reset in SGM mode followed by clean frames of both
+modes. A run fails when one of its 23 SGM cover points is never hit.
+
 Random draws
 ============
 
@@ -3089,10 +3111,8 @@ only 15 IDs in flight in one round, and it was moved to the 28th, and the B
 error needs the harness's ``fan`` mesh, because on the vertical meshes no write
 burst is open while all 16 IDs are in flight.
 
-In SGM mode ``tmk_sel`` is checked only at the top level, through the SGM rows
-of the list, because ``unit-sel`` runs ASW mode only. The two timing bounds of
-the left-path loop are a matter of synthesis timing (``make synth
-UNIT=tmk_sgm``, not yet run), and simulation checks only that no group waits at
-128 levels. The path-memory proofs cover frames of 2 columns at 32 levels, and
+The two timing bounds of the left-path loop are a matter of synthesis timing
+(``make synth UNIT=tmk_sgm``, not yet run), and simulation checks only that no
+group waits at 128 levels. The path-memory proofs cover frames of 2 columns at 32 levels, and
 path 2 at 48 levels in a run outside ``make formal``. Wider frames and more
 words a column are checked only in simulation (see `Formal proofs`_).
