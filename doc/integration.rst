@@ -318,27 +318,51 @@ replacement must provide.
      - ``fakeram7_256x32``
      - 1
      - 351.1
+   * - ``tmk_sgm`` (path vectors, paths 1 to 3)
+     - ``u_sgm.gen_path[1..3].u_path.u_path_memory``
+     - 3
+     - 5120 x 256
+     - ``fakeram7_256x256``
+     - 60
+     - 167,580.0
+   * - ``tmk_sgm`` (path minima, paths 1 to 3)
+     - ``u_sgm.gen_path[1..3].u_path.u_minimum_memory``
+     - 3
+     - 1280 x 8
+     - ``fakeram7_256x32``
+     - 15
+     - 5,266.8
    * - Total
      -
-     - 60
+     - 66
      -
      -
-     - 151
-     - 248,733.1
+     - 226
+     - 421,579.9
 
 A bank of 1280 words is tiled from whole macros, so a census bank takes five
 ``fakeram7_256x34`` stacked in depth and an aggregation bank two
-``fakeram7_2048x39`` side by side, of which it uses 1280 words. No other unit
-instantiates a RAM wrapper. The windows of ``tmk_vagg``, ``tmk_hagg`` and
-``tmk_sel`` and the cache tags are registers. ``make elab`` lists the same 151
-macros in the flattened design, and the layout rows of ``tmk_tcache_data`` (16
-macros), ``tmk_post_median`` (10) and ``tmk_post_lr`` (1) and the flow's
-synthesis of ``tmk_lbuf`` (104) agree with the table.
+``fakeram7_2048x39`` side by side, of which it uses 1280 words. Each upper
+path of ``tmk_sgm`` (``tmk_sgm_path`` with ``Path`` 1, 2 or 3) has two
+wrappers. Its path memory holds two groups of 16 path costs of 8 bits in a
+word, four words for each of the 1280 columns, and takes twenty
+``fakeram7_256x256`` stacked in depth. Its row of column minima takes five
+``fakeram7_256x32`` stacked in depth, of which it uses 8 bits a word. So every
+path has 25 macros and ``tmk_sgm`` 75. No other unit instantiates a RAM
+wrapper. The windows of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` and the
+cache tags are registers. Before SGM mode ``make elab`` listed the 151 macros
+of the other units in the flattened design, and the layout rows of
+``tmk_tcache_data`` (16 macros), ``tmk_post_median`` (10) and ``tmk_post_lr``
+(1) and the flow's synthesis of ``tmk_lbuf`` (104) agree with the table. The
+area report of ``tmk_sgm`` in ``make synth`` lists its 60 ``fakeram7_256x256``
+and 15 ``fakeram7_256x32``, and the flow's synthesis of ``tmk_sgm_path1`` has
+its 25.
 
 The macro areas are the outlines of the LEF files in
 ``$FLOW_HOME/platforms/asap7/lef``, which is what a floorplan places. ``make
 synth`` counts the Liberty areas of the same macros instead, which are 1% to 5%
-smaller (245,433.5 um2 for the 151 macros of one instance).
+smaller (415,706.3 um2 for the 226 macros of one instance, of which 170,272.8
+um2 are the 75 of ``tmk_sgm``).
 
 .. list-table::
    :header-rows: 1
@@ -374,24 +398,34 @@ smaller (245,433.5 um2 for the 151 macros of one instance).
    * - ``fakeram7_256x32``
      - 8.360 x 42.000
      - 351.12
-     - 1
-     - 351.1
-     - 4
-     - 1,404.5
+     - 16
+     - 5,617.9
+     - 64
+     - 22,471.7
+   * - ``fakeram7_256x256``
+     - 33.250 x 84.000
+     - 2,793.00
+     - 60
+     - 167,580.0
+     - 240
+     - 670,320.0
    * - Total
      -
      -
-     - 151
-     - 248,733.1
-     - 604
-     - 994,932.4
+     - 226
+     - 421,579.9
+     - 904
+     - 1,686,319.6
 
-The block stores 3,732,224 bits per instance (14,928,896 bits for four), and
-the macros hold 5,844,992 bits. The difference is tiling waste, mostly in the
-aggregation ring, whose banks use 1280 of the 2048 words of their macros. A
-compiled SRAM of exactly 1280 x 74 would recover it. The aggregation ring alone
-is 87% of the macro area, so its 64 tall macros decide the floorplan of
-``tmk_lbuf``.
+The block stores 7,695,104 bits per instance (30,780,416 bits for four), of
+which 3,962,880 are the path memories and minima of ``tmk_sgm``, and the macros
+hold 9,900,032 bits. The difference is tiling waste, mostly in the aggregation
+ring, whose banks use 1280 of the 2048 words of their macros. A compiled SRAM
+of exactly 1280 x 74 would recover it. The path memories fill their macros
+exactly, and the minima use a quarter of theirs. The aggregation ring is 51% of
+the macro area and the path memories of ``tmk_sgm`` are 40%, so the 64 tall
+macros of the ring decide the floorplan of ``tmk_lbuf``, and the 25 macros of
+each upper path that of its part.
 
 Four instances
 ==============
@@ -415,24 +449,25 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - at most 255
      - at most 1,020
    * - RAM bits stored
-     - 3,732,224
-     - 14,928,896
+     - 7,695,104
+     - 30,780,416
    * - ASAP7 macros
-     - 151
-     - 604
+     - 226
+     - 904
    * - Macro outline area, um2
-     - 248,733.1
-     - 994,932.4
+     - 421,579.9
+     - 1,686,319.6
    * - Area after synthesis with the macros, um2
-     - 457,351
-     - 1,829,405
+     - 640,142
+     - 2,560,570
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
 
 The area after synthesis is the Liberty area of cells and macros that ``make
-synth`` reports for the whole design before buffering. It holds no clock
-tree, fill or routing, and no halo around the macros.
+synth`` reports for the whole design before buffering, in its run on 379369f
+with SGM mode. It holds no clock tree, fill or routing, and no halo around the
+macros.
 
 Layout area
 -----------
@@ -441,11 +476,13 @@ The layout area of one instance is the sum of the unit and part layouts of
 the README (section "Layout"), each counted as often as the RTL instantiates
 it. Every flop and gate of the synthesized block lies in one of these modules,
 because the tops of ``tmk_top``, ``tmk_tcache``, ``tmk_vagg``, ``tmk_hagg``,
-``tmk_sel`` and ``tmk_post`` only instantiate and wire. Each pass has sixteen
-lanes of one module, and ``tmk_hagg`` has one total-weight lane besides. The
-right tile cache is counted at the figures of the left one, whose sample FIFO
-is twice as deep, and the confidence instance of ``tmk_post_plane`` at the
-area of the disparity instance.
+``tmk_sgm``, ``tmk_sel`` and ``tmk_post`` only instantiate and wire. Each pass
+has sixteen lanes of one module, and ``tmk_hagg`` has one total-weight lane
+besides. The three upper paths of ``tmk_sgm`` are one module with a different
+``Path`` each, and each is laid out and counted on its own. The right tile
+cache is counted at the figures of the left one, whose sample FIFO is twice as
+deep, and the confidence instance of ``tmk_post_plane`` at the area of the
+disparity instance.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +491,7 @@ area of the disparity instance.
      - Layout area, um2
      - Count
      - Subtotal, um2
-   * - ``tmk_regs``
+   * - ``tmk_regs``, RTL before SGM mode
      - 2,763
      - 1
      - 2,763
@@ -506,7 +543,7 @@ area of the disparity instance.
      - 2,571.6
      - 1
      - 2,571.6
-   * - ``tmk_vagg_issue``
+   * - ``tmk_vagg_issue``, RTL before SGM mode
      - 1,137
      - 1
      - 1,137
@@ -518,7 +555,7 @@ area of the disparity instance.
      - 2,020.6
      - 1
      - 2,020.6
-   * - ``tmk_hagg_slot``
+   * - ``tmk_hagg_slot``, RTL before SGM mode
      - 581.7
      - 1
      - 581.7
@@ -578,10 +615,34 @@ area of the disparity instance.
      - 150
      - 1
      - 150
+   * - ``tmk_sgm_in``
+     - 0, no layout yet (no macros, logic not counted)
+     - 1
+     - 0
+   * - ``tmk_sgm_left``
+     - 2,087
+     - 1
+     - 2,087
+   * - ``tmk_sgm_path1`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_path2`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_path3`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_out``
+     - 2,609
+     - 1
+     - 2,609
    * - Sum without ``tmk_lbuf``
      -
      -
-     - 248,686.1
+     - 426,228.9
    * - ``tmk_lbuf`` (with its 104 macros), fourth attempt, misses hold at BC
      - 240,501.5
      - 1
@@ -589,21 +650,40 @@ area of the disparity instance.
    * - One instance
      -
      -
-     - 489,187.6
+     - 666,730.4
    * - Four instances
      -
      - 4
-     - 1,956,750.4
+     - 2,666,921.6
 
 The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
-the sum holds a layout that does not pass (section "Layout runs"). The whole
-design after ``make synth`` takes 457,219 um2 before buffering. The outlines
-of the 104 macros of ``tmk_lbuf`` alone take 231,769.0 um2. Like the layout
-rows, every term counts logic cells and macros without fill, tap and decap
-cells, so the sum is not a die area (most units were laid out at a core
-utilization of 40%). It also leaves out the routing and the clock tree between
-units.
+the sum holds a layout that does not pass (section "Layout runs").
+
+``tmk_sgm_in`` and the three upper paths of ``tmk_sgm`` have no layout yet, so
+their rows are not layout areas. ``make synth`` maps ``tmk_sgm`` as one part
+and gives no area for each of its parts, so each path row holds the LEF
+outlines of its 25 macros (20 x 2,793.00 + 5 x 351.12 = 57,615.6 um2), and the
+row of ``tmk_sgm_in``, which has no macro, holds 0. The sum therefore leaves
+out the logic of these four parts. After synthesis the logic of all of
+``tmk_sgm`` takes 12,633.5 um2 (182,906.3 um2 with its 75 macros on 379369f,
+less their Liberty area of 170,272.8 um2), which bounds theirs before layout
+adds its buffers and clock tree. When one of these layouts passes, its area
+from the README replaces the figure in its row, and the three sums change
+with it.
+
+The rows of ``tmk_regs``, ``tmk_vagg_issue`` and ``tmk_hagg_slot`` are
+layouts of the RTL before SGM mode, which added ``SGM_CTRL`` to the first and
+the SGM weight codes to the other two. They have not been laid out again on
+this tree, and their areas stand in the sum until they are.
+
+The whole design after ``make synth`` takes 640,142 um2 before buffering (on
+379369f). The outlines of the 104 macros of ``tmk_lbuf`` alone take
+231,769.0 um2 and those of the 75 macros of ``tmk_sgm`` 172,846.8 um2. Like
+the layout rows, every term counts logic cells and macros without fill, tap
+and decap cells, so the sum is not a die area (most units were laid out at a
+core utilization of 40%). It also leaves out the routing and the clock tree
+between units.
 
 Driving the block
 =================
