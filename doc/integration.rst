@@ -708,7 +708,7 @@ Identification
      - 1
    * - 3:0
      - MINOR
-     - 0
+     - 1
 
 A driver reads it to check that the window holds a Temuka-SDE and which
 release it is, and may do so in the first cycle after reset.
@@ -848,19 +848,25 @@ Synthesis and layout
 ====================
 
 ``make synth`` maps ``tmk_top`` at the shipping configuration with the RAM
-macros of the wrapper in 16 separate Yosys runs, one for ``tmk_top`` with
-its skid modules and the modules that the units instantiate besides lanes, one per distinct unit module (the two caches differ in their
-parameters) and one per distinct lane module. The sixteen lanes of each pass
+macros of the wrapper in 17 separate Yosys runs, one for ``tmk_top`` with its
+skid modules and the modules that the units instantiate besides lanes, one per
+distinct unit module (the two caches differ in their parameters) and one per
+distinct lane module. ``tmk_sgm`` is mapped whole in one of them. The sixteen lanes of each pass
 are one module, mapped once and instantiated sixteen times. Each part netlist
 is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
 are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
 against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
 combinational paths from an input to an output of each unit and fails on a
-chain of them through more than one unit. It gives 1,449,516 cells (544,521
-distinct), 457,219 um2 before buffering and +967.8 ps of worst setup and
-recovery slack, with no combinational path from an input to an output through
-more than one unit. These figures come from a run on be8f5de, whose RTL is
-this tree's.
+chain of them through more than one unit. With SGM mode it gives 1,536,915
+cells (631,920 distinct), 640,142 um2 before buffering and +967.8 ps of worst
+setup and recovery slack, with no combinational path from an input to an
+output through more than one unit. ``tmk_sgm`` takes 87,554 cells and
+182,906 um2 with its 75 macros, and its worst slack is +1,182.6 ps. These
+figures come from a run on 379369f, before ``tmk_sgm`` moved its input register
+and output side into ``tmk_sgm_in`` and ``tmk_sgm_out``, which ``make
+formal-refactor-tmk_sgm`` proves equivalent. The run on be8f5de, the RTL of
+release 1.0 without the mode, gave 1,449,516 cells (544,521 distinct) and
+457,219 um2.
 ``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
@@ -868,16 +874,19 @@ the one configuration ``syn/pnr/config.mk`` and the one SDC
 ``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then reads the flow's
 reports and fails the run unless every net is routed, the router reports no
 DRC violation and no setup or hold slack is negative at either corner. The
-whole block, about 1.45 million cells after synthesis, is far above what one
+whole block, about 1.54 million cells after synthesis, is far above what one
 layout run on our build machine holds (about 60,000 cells take 18 GB), so it
 is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
-``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_tcache`` by their parts, each
-with the parameters that its unit gives it. The per-unit layouts cover
+``tmk_sel``, ``tmk_cwgt``, ``tmk_post``, ``tmk_tcache`` and ``tmk_sgm`` by
+their parts, each with the parameters that its unit gives it. The per-unit layouts cover
 placement, clock tree, routing and both corners inside each unit. Together
 with ``make synth`` they leave out the routing between units and the clock
-tree across units. Every unit, lane and part passes except ``tmk_lbuf``, which
-misses hold at the fast corner (see `Layout runs`_). The README gives the figures of each run (section "Layout"),
-and `Layout area`_ above sums them. An SoC flow can take the clock
+tree across units. Every unit, lane and part of release 1.0 passes except
+``tmk_lbuf``, which misses hold at the fast corner (see `Layout runs`_). Of
+the parts of ``tmk_sgm``, ``tmk_sgm_left`` and ``tmk_sgm_out`` pass, and
+``tmk_sgm_in`` and the three upper paths have no passing layout yet. The README
+gives the figures of each run (section "Layout"), and `Layout area`_ above
+sums them. An SoC flow can take the clock
 period and the port budgets from the SDC and the macro list from the RAM macro
 tables above.
 
@@ -897,19 +906,62 @@ its frame flush and sample FIFOs. The parts of ``tmk_vagg`` are
 ``tmk_sel_head``, ``tmk_sel_best`` and ``tmk_sel_output`` to its older parts.
 The skids and line-count strobes of ``tmk_top`` lie in ``tmk_top_read_skid``,
 and its column packet skid and frame flush in ``tmk_top_packet_skid``. The
-total-weight lane of
-``tmk_hagg`` runs as ``make pnr PNR_UNIT=tmk_hagg_weight_lane``, a name that
-the configuration maps to ``tmk_hagg_lane`` with one group. A lane of
-``tmk_vagg`` takes its lane index as an input.
+total-weight lane of ``tmk_hagg`` runs as ``make pnr
+PNR_UNIT=tmk_hagg_weight_lane``, a name that the configuration maps to
+``tmk_hagg_lane`` with one group. A lane of ``tmk_vagg`` takes its lane index
+as an input.
 
-The configuration gives every run a core utilization of 40% except four.
+``tmk_sgm`` holds only wires outside its parts, which are laid out under
+these names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - Module
+     - Contents
+   * - ``tmk_sgm_in``
+     - ``tmk_sgm_in``
+     - Input register, cost extraction and the take of each group by all
+       four paths
+   * - ``tmk_sgm_left``
+     - ``tmk_sgm_left``
+     - Path 0, from the left neighbour
+   * - ``tmk_sgm_path1``
+     - ``tmk_sgm_path`` with ``Path`` 1
+     - Path 1, from the upper left, with its ``tmk_sgm_prefetch`` and 25
+       macros
+   * - ``tmk_sgm_path2``
+     - ``tmk_sgm_path`` with ``Path`` 2
+     - Path 2, from above, likewise
+   * - ``tmk_sgm_path3``
+     - ``tmk_sgm_path`` with ``Path`` 3
+     - Path 3, from the upper right, likewise
+   * - ``tmk_sgm_out``
+     - ``tmk_sgm_out``
+     - ASW skid buffer, side fields, the sum ``S`` and the output FIFO
+
+The configuration maps each of the three path names to ``tmk_sgm_path`` with
+its ``Path``, so that the three runs keep their own folders and results.
+
+The configuration gives every run a core utilization of 40% except five.
 ``tmk_lbuf`` is 98% macro area, and its die is sized to a floorplan in which
 its banks are placed by hand (``syn/pnr/tmk_lbuf_macros.tcl``, see `Layout
 runs`_). The column packet passes through ``tmk_top_packet_skid`` twice, 3,454
 pins in all, which would not fit its die edge at 40%, so it takes 20%, as does
-``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins).
-``tmk_post_write`` is so small that the flow's floorplan rounds its core up to
-53% utilization.
+``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins),
+as does ``tmk_sgm_in`` (607 pins). ``tmk_post_write`` is so small that the
+flow's floorplan rounds its core up to 53% utilization.
+
+The three upper paths of ``tmk_sgm`` keep 40% but have routing settings of
+their own, because their cells sit in narrow channels among 25 macros. The
+first run of ``tmk_sgm_path1`` ended in global routing with 60 edges
+overflowing by one track each. The path runs therefore reserve 15% of each
+routing layer (``syn/pnr/tmk_sgm_path_route.tcl``, read at the floorplan in
+place of the platform's script, which reserved 25%), place their cells at a
+density of 0.40 instead of 0.55, and may end global routing with congestion,
+which leaves it to the detailed router, whose DRC count the check still
+reads.
 
 Timing without placement
 ------------------------
@@ -921,8 +973,11 @@ buffering of each part resizes no gate. The worst path lies inside
 ``tmk_vagg``, and the worst paths between units are one-cycle paths from the
 shadow configuration flops of ``tmk_regs``.
 
+The run on 379369f with SGM mode has the same worst paths, and the worst path
+inside ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
+ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,182.6 ps).
 The port step lists a path once for each unit it passes, so the 2,301 paths
-found before the skid buffers count some paths more than once. Its search stops
+found before the skid buffers (be8f5de) count some paths more than once. Its search stops
 at 2,000 paths for one pair of unit pins (``u_vagg`` from ``cfg_i`` to
 ``pkt_ready_o`` reaches it), and a chain through such a pair is still found
 from the other units it passes.
@@ -1018,8 +1073,21 @@ on its second, with the hold margin of the clock-tree repair. The first run of
 ``tmk_vagg_lane``, on earlier RTL, missed hold at the clock tree (port-to-flop
 paths of the right census window, with the port delays taken from the clock
 port), which the SDC fixed by taking port delays from the clock at a flop of
-the unit. Apart from these and ``tmk_lbuf``, no unit has used an attempt that
-failed. ``tmk_mesh`` closes hold at the fast corner by 2.2 ps.
+the unit. Apart from these, ``tmk_lbuf`` and ``tmk_sgm_path1`` (below), no
+unit has used an attempt that failed. ``tmk_mesh`` closes hold at the fast
+corner by 2.2 ps.
+
+SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on
+379369f and ``tmk_sgm_out`` on ae5ed60. The first attempt of ``tmk_sgm_path1``
+(on aaf503d), about 30,000 cells after synthesis with its 25 macros, met
+setup after the clock tree on estimated wires, but global routing ended with 60 edges
+overflowing by one track each in the channels between the macros. The routing
+settings of the path units described in `Synthesis and layout`_ came from that
+run, and ``tmk_sgm_path1``, ``tmk_sgm_path2``, ``tmk_sgm_path3`` and
+``tmk_sgm_in`` have no passing layout yet. The mode also changed
+``tmk_regs`` (``SGM_CTRL``), ``tmk_vagg_issue`` and ``tmk_hagg_slot`` (the
+SGM weight codes), so their rows in the README are layouts of the RTL before
+the mode, and they have not been laid out again on this tree.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
@@ -1054,8 +1122,8 @@ swapped, ``tmk_tcache_miss`` with one adder made a subtractor, and
 ``tmk_tcache_data`` with the address of one macro rotated by a bit. The
 targets need the repository's history, so they run outside CI, and a change
 to a row's unit or its submodules needs the row's target again. The figures
-below come from one run of each target on this tree, two at a time beside a
-layout and other builds.
+below come from one run of each target on the tree of release 1.0, two at a
+time beside a layout and other builds.
 
 .. list-table::
    :header-rows: 1
@@ -1149,22 +1217,28 @@ layout and other builds.
      - identical
      - 99
 
-Eighteen rows give identical netlists, so their layouts are layouts of this
-tree's netlists. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
+Eighteen rows give identical netlists, so their layouts are layouts of the
+netlists of release 1.0. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
 out before the frame configuration gained FLOOR of ``UNIQUENESS``
 (``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits
-and moves every field above it, so bit 13 of the older port is bit 21 of this
-tree's, and their netlists differ in those port bits only. The equivalence run
+and moves every field above it, so bit 13 of the older port is bit 21 of the
+release's, and their netlists differ in those port bits only. The equivalence run
 finds the position of the field from the package, connects the older bits to
 the new port field by field and proves the netlists equivalent. The tile-cache
 parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid out under
 layout wrappers that are now gone, and the flow maps their logic to other gates
-on this tree, so both were laid out again on be8f5de, whose RTL is this
-tree's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and ``tmk_tcache_miss``
-come from runs on the tree of the release, after the register names of
-``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
-``tmk_top_packet_skid`` and the other new modules ran on this tree's RTL and
-need no carry.
+on the release's tree, so both were laid out again on be8f5de, whose RTL is
+the release's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and
+``tmk_tcache_miss`` come from runs on the tree of the release, after the
+register names of ``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
+``tmk_top_packet_skid`` and the other new modules ran on the release's RTL and
+needed no carry.
+
+SGM mode came after these runs. Besides the three units that it changed, it
+added ``sgm_enable``, ``sgm_p1`` and ``sgm_p2`` at the low end of
+``tmk_frame_cfg_t``, so on this tree every older field of ``cfg_i`` sits
+15 bits higher than at any row's commit, in the same way as FLOOR moved the
+fields above it. The table above therefore holds for the tree of release 1.0.
 
 The runs cover synthesis and the SDC only. The layout settings of
 ``syn/pnr/config.mk`` are those of each row's own commit, and one of them has
