@@ -455,8 +455,10 @@ instead of the weighted window. The mode, ``P1`` and ``P2`` are shadowed, so a
 frame runs in one mode from its start to its end, and every unit before
 ``tmk_vagg`` and after ``tmk_sel`` works the same in both modes. The
 interface specification, section "Semi-global mode", defines ``C``, ``L_r``,
-``M_r`` and ``S``. This section explains how the three changed units and the
-new ``tmk_sgm`` produce them.
+``M_r`` and ``S``. This section explains how ``tmk_vagg`` and ``tmk_hagg``
+form ``C``, how the new ``tmk_sgm`` forms the paths and ``S``, and what
+``tmk_sel`` makes of ``S`` without any change of its own. ``tmk_regs`` holds
+the mode and the penalties in ``SGM_CTRL``.
 
 Cost through the aggregation units
 ----------------------------------
@@ -600,10 +602,14 @@ be at most 6. A gap in the input only widens both margins.
 At fewer than 8 groups a pixel is shorter than this loop. ``tmk_sgm_left``
 then lowers ``ready_o`` after the last group of a pixel, for ``T + 2 - G``
 cycles (``T`` at ``G = 1``), so that every group of the next pixel comes late
-enough for the groups of ``L_0`` it reads. A pixel then takes 8 cycles at 32
-to 112 levels and 7 at 16, against 8 at 128, which the pixel-period rule
-allows, and no throughput target applies there. The path restarts at column 0
-of every row, where no wait is needed.
+enough for the groups of ``L_0`` it reads. The left path then lets a pixel
+through every 8 cycles at 32 to 112 levels and every 7 at 16, as at 128. At
+48, 80 and 112 levels (odd ``G``) the upper paths add one more cycle, because
+the last two groups of a pixel each end a word and two such groups are never
+taken in consecutive cycles (see `Path memories`_), so a pixel takes 9 cycles
+there. The pixel-period rule allows this, and no throughput target applies
+below 128 levels. The path restarts at column 0 of every row, where no wait is
+needed.
 
 Path memories
 -------------

@@ -974,7 +974,7 @@ buffering of each part resizes no gate. The worst path lies inside
 shadow configuration flops of ``tmk_regs``.
 
 The run on 379369f with SGM mode has the same worst paths, and the worst path
-inside ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
+ending in ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
 ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,182.6 ps).
 The port step lists a path once for each unit it passes, so the 2,301 paths
 found before the skid buffers (be8f5de) count some paths more than once. Its search stops
