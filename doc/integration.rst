@@ -660,17 +660,16 @@ The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
 the sum holds a layout that does not pass (section "Layout runs").
 
-``tmk_sgm_in`` and the three upper paths of ``tmk_sgm`` have no layout yet, so
-their rows are not layout areas. ``make synth`` maps ``tmk_sgm`` as one part
-and gives no area for each of its parts, so each path row holds the LEF
-outlines of its 25 macros (20 x 2,793.00 + 5 x 351.12 = 57,615.6 um2), and the
-row of ``tmk_sgm_in``, which has no macro, holds 0. The sum therefore leaves
-out the logic of these four parts. After synthesis the logic of all of
-``tmk_sgm`` takes 12,633.5 um2 (182,906.3 um2 with its 75 macros on 379369f,
-less their Liberty area of 170,272.8 um2), which bounds theirs before layout
-adds its buffers and clock tree. When one of these layouts passes, its area
-from the README replaces the figure in its row, and the three sums change
-with it.
+A row marked "no layout yet" holds no layout area. ``make synth`` maps
+``tmk_sgm`` as one part and gives no area for each of its parts, so such a row
+of an upper path holds the LEF outlines of its 25 macros (20 x 2,793.00 + 5 x
+351.12 = 57,615.6 um2), and that of ``tmk_sgm_in``, which has no macro, holds
+0. The sum therefore leaves out the logic of these parts. After synthesis the
+logic of all of ``tmk_sgm`` takes 12,633.5 um2 (182,906.3 um2 with its 75
+macros on 379369f, less their Liberty area of 170,272.8 um2), which bounds
+theirs before layout adds its buffers and clock tree. When the layout of such
+a part passes, its area from the README replaces the figure in its row, and
+the three sums change with it.
 
 The rows of ``tmk_regs``, ``tmk_vagg_issue`` and ``tmk_hagg_slot`` are
 layouts of the RTL before SGM mode, which added ``SGM_CTRL`` to the first and
@@ -882,9 +881,8 @@ their parts, each with the parameters that its unit gives it. The per-unit layou
 placement, clock tree, routing and both corners inside each unit. Together
 with ``make synth`` they leave out the routing between units and the clock
 tree across units. Every unit, lane and part of release 1.0 passes except
-``tmk_lbuf``, which misses hold at the fast corner (see `Layout runs`_). Of
-the parts of ``tmk_sgm``, ``tmk_sgm_left`` and ``tmk_sgm_out`` pass, and
-``tmk_sgm_in`` and the three upper paths have no passing layout yet. The README
+``tmk_lbuf``, which misses hold at the fast corner, and the parts of
+``tmk_sgm`` are not all laid out yet (see `Layout runs`_). The README
 gives the figures of each run (section "Layout"), and `Layout area`_ above
 sums them. An SoC flow can take the clock
 period and the port budgets from the SDC and the macro list from the RAM macro
