@@ -850,8 +850,8 @@ Synthesis and layout
 macros of the wrapper in 17 separate Yosys runs, one for ``tmk_top`` with its
 skid modules and the modules that the units instantiate besides lanes, one per
 distinct unit module (the two caches differ in their parameters) and one per
-distinct lane module. ``tmk_sgm`` is mapped whole in one of them. The sixteen lanes of each pass
-are one module, mapped once and instantiated sixteen times. Each part netlist
+distinct lane module. ``tmk_sgm`` is mapped whole in one of them. The sixteen
+lanes of each pass are one module, mapped once and instantiated sixteen times. Each part netlist
 is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
 are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
 against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
@@ -877,16 +877,15 @@ whole block, about 1.54 million cells after synthesis, is far above what one
 layout run on our build machine holds (about 60,000 cells take 18 GB), so it
 is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
 ``tmk_sel``, ``tmk_cwgt``, ``tmk_post``, ``tmk_tcache`` and ``tmk_sgm`` by
-their parts, each with the parameters that its unit gives it. The per-unit layouts cover
-placement, clock tree, routing and both corners inside each unit. Together
-with ``make synth`` they leave out the routing between units and the clock
-tree across units. Every unit, lane and part of release 1.0 passes except
-``tmk_lbuf``, which misses hold at the fast corner, and the parts of
-``tmk_sgm`` are not all laid out yet (see `Layout runs`_). The README
-gives the figures of each run (section "Layout"), and `Layout area`_ above
-sums them. An SoC flow can take the clock
-period and the port budgets from the SDC and the macro list from the RAM macro
-tables above.
+their parts, each with the parameters that its unit gives it. The per-unit
+layouts cover placement, clock tree, routing and both corners inside each
+unit. Together with ``make synth`` they leave out the routing between units
+and the clock tree across units. Every unit, lane and part of release 1.0
+passes except ``tmk_lbuf``, which misses hold at the fast corner, and the parts
+of ``tmk_sgm`` are not all laid out yet (see `Layout runs`_). The README gives
+the figures of each run (section "Layout"), and `Layout area`_ above sums them.
+An SoC flow can take the clock period and the port budgets from the SDC and
+the macro list from the RAM macro tables above.
 
 The parts of ``tmk_cwgt`` are ``tmk_cwgt_census``, ``tmk_cwgt_vweight`` and
 ``tmk_cwgt_hweight``. ``tmk_post`` is laid out as ``tmk_post_lr`` (which holds
