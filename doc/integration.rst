@@ -851,21 +851,20 @@ macros of the wrapper in 17 separate Yosys runs, one for ``tmk_top`` with its
 skid modules and the modules that the units instantiate besides lanes, one per
 distinct unit module (the two caches differ in their parameters) and one per
 distinct lane module. ``tmk_sgm`` is mapped whole in one of them. The sixteen
-lanes of each pass are one module, mapped once and instantiated sixteen times. Each part netlist
-is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
-are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
-against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
-combinational paths from an input to an output of each unit and fails on a
-chain of them through more than one unit. With SGM mode it gives 1,536,915
+lanes of each pass are one module, mapped once and instantiated sixteen times.
+Each part netlist is buffered on its own with OpenROAD's ``repair_design``, the
+buffered parts are linked under ``tmk_top``, and OpenSTA times the whole at the
+slow corner against ``syn/pnr/constraint.sdc`` with no placement. The run also
+lists the combinational paths from an input to an output of each unit and fails
+on a chain of them through more than one unit. With SGM mode it gives 1,536,915
 cells (631,920 distinct), 640,142 um2 before buffering and +967.8 ps of worst
-setup and recovery slack, with no combinational path from an input to an
-output through more than one unit. ``tmk_sgm`` takes 87,554 cells and
-182,906 um2 with its 75 macros, and its worst slack is +1,182.6 ps. These
-figures come from a run on 379369f, before ``tmk_sgm`` moved its input register
-and output side into ``tmk_sgm_in`` and ``tmk_sgm_out``, which ``make
-formal-refactor-tmk_sgm`` proves equivalent. The run on be8f5de, the RTL of
-release 1.0 without the mode, gave 1,449,516 cells (544,521 distinct) and
-457,219 um2.
+setup and recovery slack, with no combinational path from an input to an output
+through more than one unit. ``tmk_sgm`` takes 87,554 cells and 182,906 um2 with
+its 75 macros, and its worst slack is +1,182.6 ps. These figures come from a
+run on 379369f, before ``tmk_sgm`` moved its input register and output side
+into ``tmk_sgm_in`` and ``tmk_sgm_out``, which ``make formal-refactor-tmk_sgm``
+proves equivalent. The run on be8f5de, the RTL of release 1.0 without the mode,
+gave 1,449,516 cells (544,521 distinct) and 457,219 um2.
 ``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
@@ -974,10 +973,10 @@ The run on 379369f with SGM mode has the same worst paths, and the worst path
 ending in ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
 ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,182.6 ps).
 The port step lists a path once for each unit it passes, so the 2,301 paths
-found before the skid buffers (be8f5de) count some paths more than once. Its search stops
-at 2,000 paths for one pair of unit pins (``u_vagg`` from ``cfg_i`` to
-``pkt_ready_o`` reaches it), and a chain through such a pair is still found
-from the other units it passes.
+found before the skid buffers (be8f5de) count some paths more than once. Its
+search stops at 2,000 paths for one pair of unit pins (``u_vagg`` from
+``cfg_i`` to ``pkt_ready_o`` reaches it), and a chain through such a pair is
+still found from the other units it passes.
 
 Layout runs
 -----------
@@ -1074,17 +1073,17 @@ the unit. Apart from these, ``tmk_lbuf`` and ``tmk_sgm_path1`` (below), no
 unit has used an attempt that failed. ``tmk_mesh`` closes hold at the fast
 corner by 2.2 ps.
 
-SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on
-379369f and ``tmk_sgm_out`` on ae5ed60. The first attempt of ``tmk_sgm_path1``
-(on aaf503d), about 30,000 cells after synthesis with its 25 macros, met
-setup after the clock tree on estimated wires, but global routing ended with 60 edges
+SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on 379369f
+and ``tmk_sgm_out`` on ae5ed60. The first attempt of ``tmk_sgm_path1`` (on
+aaf503d), about 30,000 cells after synthesis with its 25 macros, met setup
+after the clock tree on estimated wires, but global routing ended with 60 edges
 overflowing by one track each in the channels between the macros. The routing
 settings of the path units described in `Synthesis and layout`_ came from that
 run, and ``tmk_sgm_path1``, ``tmk_sgm_path2``, ``tmk_sgm_path3`` and
-``tmk_sgm_in`` have no passing layout yet. The mode also changed
-``tmk_regs`` (``SGM_CTRL``), ``tmk_vagg_issue`` and ``tmk_hagg_slot`` (the
-SGM weight codes), so their rows in the README are layouts of the RTL before
-the mode, and they have not been laid out again on this tree.
+``tmk_sgm_in`` have no passing layout yet. The mode also changed ``tmk_regs``
+(``SGM_CTRL``), ``tmk_vagg_issue`` and ``tmk_hagg_slot`` (the SGM weight
+codes), so their rows in the README are layouts of the RTL before the mode, and
+they have not been laid out again on this tree.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
@@ -1215,17 +1214,17 @@ time beside a layout and other builds.
      - 99
 
 Eighteen rows give identical netlists, so their layouts are layouts of the
-netlists of release 1.0. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
-out before the frame configuration gained FLOOR of ``UNIQUENESS``
+netlists of release 1.0. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census``
+were laid out before the frame configuration gained FLOOR of ``UNIQUENESS``
 (``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits
 and moves every field above it, so bit 13 of the older port is bit 21 of the
-release's, and their netlists differ in those port bits only. The equivalence run
-finds the position of the field from the package, connects the older bits to
-the new port field by field and proves the netlists equivalent. The tile-cache
-parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid out under
-layout wrappers that are now gone, and the flow maps their logic to other gates
-on the release's tree, so both were laid out again on be8f5de, whose RTL is
-the release's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and
+release's, and their netlists differ in those port bits only. The equivalence
+run finds the position of the field from the package, connects the older bits
+to the new port field by field and proves the netlists equivalent. The
+tile-cache parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid
+out under layout wrappers that are now gone, and the flow maps their logic to
+other gates on the release's tree, so both were laid out again on be8f5de,
+whose RTL is the release's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and
 ``tmk_tcache_miss`` come from runs on the tree of the release, after the
 register names of ``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
 ``tmk_top_packet_skid`` and the other new modules ran on the release's RTL and
