@@ -318,27 +318,51 @@ replacement must provide.
      - ``fakeram7_256x32``
      - 1
      - 351.1
+   * - ``tmk_sgm`` (path vectors, paths 1 to 3)
+     - ``u_sgm.gen_path[1..3].u_path.u_path_memory``
+     - 3
+     - 5120 x 256
+     - ``fakeram7_256x256``
+     - 60
+     - 167,580.0
+   * - ``tmk_sgm`` (path minima, paths 1 to 3)
+     - ``u_sgm.gen_path[1..3].u_path.u_minimum_memory``
+     - 3
+     - 1280 x 8
+     - ``fakeram7_256x32``
+     - 15
+     - 5,266.8
    * - Total
      -
-     - 60
+     - 66
      -
      -
-     - 151
-     - 248,733.1
+     - 226
+     - 421,579.9
 
 A bank of 1280 words is tiled from whole macros, so a census bank takes five
 ``fakeram7_256x34`` stacked in depth and an aggregation bank two
-``fakeram7_2048x39`` side by side, of which it uses 1280 words. No other unit
-instantiates a RAM wrapper. The windows of ``tmk_vagg``, ``tmk_hagg`` and
-``tmk_sel`` and the cache tags are registers. ``make elab`` lists the same 151
-macros in the flattened design, and the layout rows of ``tmk_tcache_data`` (16
-macros), ``tmk_post_median`` (10) and ``tmk_post_lr`` (1) and the flow's
-synthesis of ``tmk_lbuf`` (104) agree with the table.
+``fakeram7_2048x39`` side by side, of which it uses 1280 words. Each upper
+path of ``tmk_sgm`` (``tmk_sgm_path`` with ``Path`` 1, 2 or 3) has two
+wrappers. Its path memory holds two groups of 16 path costs of 8 bits in a
+word, four words for each of the 1280 columns, and takes twenty
+``fakeram7_256x256`` stacked in depth. Its row of column minima takes five
+``fakeram7_256x32`` stacked in depth, of which it uses 8 bits a word. So every
+path has 25 macros and ``tmk_sgm`` 75. No other unit instantiates a RAM
+wrapper. The windows of ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` and the
+cache tags are registers. Before SGM mode ``make elab`` listed the 151 macros
+of the other units in the flattened design, and the layout rows of
+``tmk_tcache_data`` (16 macros), ``tmk_post_median`` (10) and ``tmk_post_lr``
+(1) and the flow's synthesis of ``tmk_lbuf`` (104) agree with the table. The
+area report of ``tmk_sgm`` in ``make synth`` lists its 60 ``fakeram7_256x256``
+and 15 ``fakeram7_256x32``, and the flow's synthesis of ``tmk_sgm_path1`` has
+its 25.
 
 The macro areas are the outlines of the LEF files in
 ``$FLOW_HOME/platforms/asap7/lef``, which is what a floorplan places. ``make
 synth`` counts the Liberty areas of the same macros instead, which are 1% to 5%
-smaller (245,433.5 um2 for the 151 macros of one instance).
+smaller (415,706.3 um2 for the 226 macros of one instance, of which 170,272.8
+um2 are the 75 of ``tmk_sgm``).
 
 .. list-table::
    :header-rows: 1
@@ -374,24 +398,34 @@ smaller (245,433.5 um2 for the 151 macros of one instance).
    * - ``fakeram7_256x32``
      - 8.360 x 42.000
      - 351.12
-     - 1
-     - 351.1
-     - 4
-     - 1,404.5
+     - 16
+     - 5,617.9
+     - 64
+     - 22,471.7
+   * - ``fakeram7_256x256``
+     - 33.250 x 84.000
+     - 2,793.00
+     - 60
+     - 167,580.0
+     - 240
+     - 670,320.0
    * - Total
      -
      -
-     - 151
-     - 248,733.1
-     - 604
-     - 994,932.4
+     - 226
+     - 421,579.9
+     - 904
+     - 1,686,319.6
 
-The block stores 3,732,224 bits per instance (14,928,896 bits for four), and
-the macros hold 5,844,992 bits. The difference is tiling waste, mostly in the
-aggregation ring, whose banks use 1280 of the 2048 words of their macros. A
-compiled SRAM of exactly 1280 x 74 would recover it. The aggregation ring alone
-is 87% of the macro area, so its 64 tall macros decide the floorplan of
-``tmk_lbuf``.
+The block stores 7,695,104 bits per instance (30,780,416 bits for four), of
+which 3,962,880 are the path memories and minima of ``tmk_sgm``, and the macros
+hold 9,900,032 bits. The difference is tiling waste, mostly in the aggregation
+ring, whose banks use 1280 of the 2048 words of their macros. A compiled SRAM
+of exactly 1280 x 74 would recover it. The path memories fill their macros
+exactly, and the minima use a quarter of theirs. The aggregation ring is 51% of
+the macro area and the path memories of ``tmk_sgm`` are 40%, so the 64 tall
+macros of the ring decide the floorplan of ``tmk_lbuf``, and the 25 macros of
+each upper path that of its part.
 
 Four instances
 ==============
@@ -415,24 +449,25 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - at most 255
      - at most 1,020
    * - RAM bits stored
-     - 3,732,224
-     - 14,928,896
+     - 7,695,104
+     - 30,780,416
    * - ASAP7 macros
-     - 151
-     - 604
+     - 226
+     - 904
    * - Macro outline area, um2
-     - 248,733.1
-     - 994,932.4
+     - 421,579.9
+     - 1,686,319.6
    * - Area after synthesis with the macros, um2
-     - 457,351
-     - 1,829,405
+     - 640,142
+     - 2,560,570
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
 
 The area after synthesis is the Liberty area of cells and macros that ``make
-synth`` reports for the whole design before buffering. It holds no clock
-tree, fill or routing, and no halo around the macros.
+synth`` reports for the whole design before buffering, in its run on 379369f
+with SGM mode. It holds no clock tree, fill or routing, and no halo around the
+macros.
 
 Layout area
 -----------
@@ -441,11 +476,13 @@ The layout area of one instance is the sum of the unit and part layouts of
 the README (section "Layout"), each counted as often as the RTL instantiates
 it. Every flop and gate of the synthesized block lies in one of these modules,
 because the tops of ``tmk_top``, ``tmk_tcache``, ``tmk_vagg``, ``tmk_hagg``,
-``tmk_sel`` and ``tmk_post`` only instantiate and wire. Each pass has sixteen
-lanes of one module, and ``tmk_hagg`` has one total-weight lane besides. The
-right tile cache is counted at the figures of the left one, whose sample FIFO
-is twice as deep, and the confidence instance of ``tmk_post_plane`` at the
-area of the disparity instance.
+``tmk_sgm``, ``tmk_sel`` and ``tmk_post`` only instantiate and wire. Each pass
+has sixteen lanes of one module, and ``tmk_hagg`` has one total-weight lane
+besides. The three upper paths of ``tmk_sgm`` are one module with a different
+``Path`` each, and each is laid out and counted on its own. The right tile
+cache is counted at the figures of the left one, whose sample FIFO is twice as
+deep, and the confidence instance of ``tmk_post_plane`` at the area of the
+disparity instance.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +491,7 @@ area of the disparity instance.
      - Layout area, um2
      - Count
      - Subtotal, um2
-   * - ``tmk_regs``
+   * - ``tmk_regs``, RTL before SGM mode
      - 2,763
      - 1
      - 2,763
@@ -506,7 +543,7 @@ area of the disparity instance.
      - 2,571.6
      - 1
      - 2,571.6
-   * - ``tmk_vagg_issue``
+   * - ``tmk_vagg_issue``, RTL before SGM mode
      - 1,137
      - 1
      - 1,137
@@ -518,7 +555,7 @@ area of the disparity instance.
      - 2,020.6
      - 1
      - 2,020.6
-   * - ``tmk_hagg_slot``
+   * - ``tmk_hagg_slot``, RTL before SGM mode
      - 581.7
      - 1
      - 581.7
@@ -578,10 +615,34 @@ area of the disparity instance.
      - 150
      - 1
      - 150
+   * - ``tmk_sgm_in``
+     - 0, no layout yet (no macros, logic not counted)
+     - 1
+     - 0
+   * - ``tmk_sgm_left``
+     - 2,087
+     - 1
+     - 2,087
+   * - ``tmk_sgm_path1`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_path2`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_path3`` (with its 25 macros)
+     - 57,615.6, no layout yet (macro outlines only)
+     - 1
+     - 57,615.6
+   * - ``tmk_sgm_out``
+     - 2,609
+     - 1
+     - 2,609
    * - Sum without ``tmk_lbuf``
      -
      -
-     - 248,686.1
+     - 426,228.9
    * - ``tmk_lbuf`` (with its 104 macros), fourth attempt, misses hold at BC
      - 240,501.5
      - 1
@@ -589,21 +650,39 @@ area of the disparity instance.
    * - One instance
      -
      -
-     - 489,187.6
+     - 666,730.4
    * - Four instances
      -
      - 4
-     - 1,956,750.4
+     - 2,666,921.6
 
 The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
-the sum holds a layout that does not pass (section "Layout runs"). The whole
-design after ``make synth`` takes 457,219 um2 before buffering. The outlines
-of the 104 macros of ``tmk_lbuf`` alone take 231,769.0 um2. Like the layout
-rows, every term counts logic cells and macros without fill, tap and decap
-cells, so the sum is not a die area (most units were laid out at a core
-utilization of 40%). It also leaves out the routing and the clock tree between
-units.
+the sum holds a layout that does not pass (section "Layout runs").
+
+A row marked "no layout yet" holds no layout area. ``make synth`` maps
+``tmk_sgm`` as one part and gives no area for each of its parts, so such a row
+of an upper path holds the LEF outlines of its 25 macros (20 x 2,793.00 + 5 x
+351.12 = 57,615.6 um2), and that of ``tmk_sgm_in``, which has no macro, holds
+0. The sum therefore leaves out the logic of these parts. After synthesis the
+logic of all of ``tmk_sgm`` takes 12,633.5 um2 (182,906.3 um2 with its 75
+macros on 379369f, less their Liberty area of 170,272.8 um2), which bounds
+theirs before layout adds its buffers and clock tree. When the layout of such
+a part passes, its area from the README replaces the figure in its row, and
+the three sums change with it.
+
+The rows of ``tmk_regs``, ``tmk_vagg_issue`` and ``tmk_hagg_slot`` are
+layouts of the RTL before SGM mode, which added ``SGM_CTRL`` to the first and
+the SGM weight codes to the other two. They have not been laid out again on
+this tree, and their areas stand in the sum until they are.
+
+The whole design after ``make synth`` takes 640,142 um2 before buffering (on
+379369f). The outlines of the 104 macros of ``tmk_lbuf`` alone take
+231,769.0 um2 and those of the 75 macros of ``tmk_sgm`` 172,846.8 um2. Like
+the layout rows, every term counts logic cells and macros without fill, tap
+and decap cells, so the sum is not a die area (most units were laid out at a
+core utilization of 40%). It also leaves out the routing and the clock tree
+between units.
 
 Driving the block
 =================
@@ -628,7 +707,7 @@ Identification
      - 1
    * - 3:0
      - MINOR
-     - 0
+     - 1
 
 A driver reads it to check that the window holds a Temuka-SDE and which
 release it is, and may do so in the first cycle after reset.
@@ -768,19 +847,24 @@ Synthesis and layout
 ====================
 
 ``make synth`` maps ``tmk_top`` at the shipping configuration with the RAM
-macros of the wrapper in 16 separate Yosys runs, one for ``tmk_top`` with
-its skid modules and the modules that the units instantiate besides lanes, one per distinct unit module (the two caches differ in their
-parameters) and one per distinct lane module. The sixteen lanes of each pass
-are one module, mapped once and instantiated sixteen times. Each part netlist
-is buffered on its own with OpenROAD's ``repair_design``, the buffered parts
-are linked under ``tmk_top``, and OpenSTA times the whole at the slow corner
-against ``syn/pnr/constraint.sdc`` with no placement. The run also lists the
-combinational paths from an input to an output of each unit and fails on a
-chain of them through more than one unit. It gives 1,449,516 cells (544,521
-distinct), 457,219 um2 before buffering and +967.8 ps of worst setup and
-recovery slack, with no combinational path from an input to an output through
-more than one unit. These figures come from a run on be8f5de, whose RTL is
-this tree's.
+macros of the wrapper in 17 separate Yosys runs, one for ``tmk_top`` with its
+skid modules and the modules that the units instantiate besides lanes, one per
+distinct unit module (the two caches differ in their parameters) and one per
+distinct lane module. ``tmk_sgm`` is mapped whole in one of them. The sixteen
+lanes of each pass are one module, mapped once and instantiated sixteen times.
+Each part netlist is buffered on its own with OpenROAD's ``repair_design``, the
+buffered parts are linked under ``tmk_top``, and OpenSTA times the whole at the
+slow corner against ``syn/pnr/constraint.sdc`` with no placement. The run also
+lists the combinational paths from an input to an output of each unit and fails
+on a chain of them through more than one unit. With SGM mode it gives 1,536,915
+cells (631,920 distinct), 640,142 um2 before buffering and +967.8 ps of worst
+setup and recovery slack, with no combinational path from an input to an output
+through more than one unit. ``tmk_sgm`` takes 87,554 cells and 182,906 um2 with
+its 75 macros, and its worst slack is +1,182.6 ps. These figures come from a
+run on 379369f, before ``tmk_sgm`` moved its input register and output side
+into ``tmk_sgm_in`` and ``tmk_sgm_out``, which ``make formal-refactor-tmk_sgm``
+proves equivalent. The run on be8f5de, the RTL of release 1.0 without the mode,
+gave 1,449,516 cells (544,521 distinct) and 457,219 um2.
 ``make synth UNIT=<module>`` does the same for one unit.
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
@@ -788,18 +872,19 @@ the one configuration ``syn/pnr/config.mk`` and the one SDC
 ``syn/pnr/constraint.sdc``, and ``tools/pnr_check.py`` then reads the flow's
 reports and fails the run unless every net is routed, the router reports no
 DRC violation and no setup or hold slack is negative at either corner. The
-whole block, about 1.45 million cells after synthesis, is far above what one
+whole block, about 1.54 million cells after synthesis, is far above what one
 layout run on our build machine holds (about 60,000 cells take 18 GB), so it
 is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
-``tmk_sel``, ``tmk_cwgt``, ``tmk_post`` and ``tmk_tcache`` by their parts, each
-with the parameters that its unit gives it. The per-unit layouts cover
-placement, clock tree, routing and both corners inside each unit. Together
-with ``make synth`` they leave out the routing between units and the clock
-tree across units. Every unit, lane and part passes except ``tmk_lbuf``, which
-misses hold at the fast corner (see `Layout runs`_). The README gives the figures of each run (section "Layout"),
-and `Layout area`_ above sums them. An SoC flow can take the clock
-period and the port budgets from the SDC and the macro list from the RAM macro
-tables above.
+``tmk_sel``, ``tmk_cwgt``, ``tmk_post``, ``tmk_tcache`` and ``tmk_sgm`` by
+their parts, each with the parameters that its unit gives it. The per-unit
+layouts cover placement, clock tree, routing and both corners inside each
+unit. Together with ``make synth`` they leave out the routing between units
+and the clock tree across units. Every unit, lane and part of release 1.0
+passes except ``tmk_lbuf``, which misses hold at the fast corner, and the parts
+of ``tmk_sgm`` are not all laid out yet (see `Layout runs`_). The README gives
+the figures of each run (section "Layout"), and `Layout area`_ above sums them.
+An SoC flow can take the clock period and the port budgets from the SDC and
+the macro list from the RAM macro tables above.
 
 The parts of ``tmk_cwgt`` are ``tmk_cwgt_census``, ``tmk_cwgt_vweight`` and
 ``tmk_cwgt_hweight``. ``tmk_post`` is laid out as ``tmk_post_lr`` (which holds
@@ -817,19 +902,62 @@ its frame flush and sample FIFOs. The parts of ``tmk_vagg`` are
 ``tmk_sel_head``, ``tmk_sel_best`` and ``tmk_sel_output`` to its older parts.
 The skids and line-count strobes of ``tmk_top`` lie in ``tmk_top_read_skid``,
 and its column packet skid and frame flush in ``tmk_top_packet_skid``. The
-total-weight lane of
-``tmk_hagg`` runs as ``make pnr PNR_UNIT=tmk_hagg_weight_lane``, a name that
-the configuration maps to ``tmk_hagg_lane`` with one group. A lane of
-``tmk_vagg`` takes its lane index as an input.
+total-weight lane of ``tmk_hagg`` runs as ``make pnr
+PNR_UNIT=tmk_hagg_weight_lane``, a name that the configuration maps to
+``tmk_hagg_lane`` with one group. A lane of ``tmk_vagg`` takes its lane index
+as an input.
 
-The configuration gives every run a core utilization of 40% except four.
+``tmk_sgm`` holds only wires outside its parts, which are laid out under
+these names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PNR_UNIT``
+     - Module
+     - Contents
+   * - ``tmk_sgm_in``
+     - ``tmk_sgm_in``
+     - Input register, cost extraction and the take of each group by all
+       four paths
+   * - ``tmk_sgm_left``
+     - ``tmk_sgm_left``
+     - Path 0, from the left neighbour
+   * - ``tmk_sgm_path1``
+     - ``tmk_sgm_path`` with ``Path`` 1
+     - Path 1, from the upper left, with its ``tmk_sgm_prefetch`` and 25
+       macros
+   * - ``tmk_sgm_path2``
+     - ``tmk_sgm_path`` with ``Path`` 2
+     - Path 2, from above, likewise
+   * - ``tmk_sgm_path3``
+     - ``tmk_sgm_path`` with ``Path`` 3
+     - Path 3, from the upper right, likewise
+   * - ``tmk_sgm_out``
+     - ``tmk_sgm_out``
+     - ASW skid buffer, side fields, the sum ``S`` and the output FIFO
+
+The configuration maps each of the three path names to ``tmk_sgm_path`` with
+its ``Path``, so that the three runs keep their own folders and results.
+
+The configuration gives every run a core utilization of 40% except five.
 ``tmk_lbuf`` is 98% macro area, and its die is sized to a floorplan in which
 its banks are placed by hand (``syn/pnr/tmk_lbuf_macros.tcl``, see `Layout
 runs`_). The column packet passes through ``tmk_top_packet_skid`` twice, 3,454
 pins in all, which would not fit its die edge at 40%, so it takes 20%, as does
-``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins).
-``tmk_post_write`` is so small that the flow's floorplan rounds its core up to
-53% utilization.
+``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins),
+as does ``tmk_sgm_in`` (607 pins). ``tmk_post_write`` is so small that the
+flow's floorplan rounds its core up to 53% utilization.
+
+The three upper paths of ``tmk_sgm`` keep 40% but have routing settings of
+their own, because their cells sit in narrow channels among 25 macros. The
+first run of ``tmk_sgm_path1`` ended in global routing with 60 edges
+overflowing by one track each. The path runs therefore reserve 15% of each
+routing layer (``syn/pnr/tmk_sgm_path_route.tcl``, read at the floorplan in
+place of the platform's script, which reserved 25%), place their cells at a
+density of 0.40 instead of 0.55, and may end global routing with congestion,
+which leaves it to the detailed router, whose DRC count the check still
+reads.
 
 Timing without placement
 ------------------------
@@ -841,11 +969,14 @@ buffering of each part resizes no gate. The worst path lies inside
 ``tmk_vagg``, and the worst paths between units are one-cycle paths from the
 shadow configuration flops of ``tmk_regs``.
 
+The run on 379369f with SGM mode has the same worst paths, and the worst path
+ending in ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
+ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,182.6 ps).
 The port step lists a path once for each unit it passes, so the 2,301 paths
-found before the skid buffers count some paths more than once. Its search stops
-at 2,000 paths for one pair of unit pins (``u_vagg`` from ``cfg_i`` to
-``pkt_ready_o`` reaches it), and a chain through such a pair is still found
-from the other units it passes.
+found before the skid buffers (be8f5de) count some paths more than once. Its
+search stops at 2,000 paths for one pair of unit pins (``u_vagg`` from
+``cfg_i`` to ``pkt_ready_o`` reaches it), and a chain through such a pair is
+still found from the other units it passes.
 
 Layout runs
 -----------
@@ -938,8 +1069,21 @@ on its second, with the hold margin of the clock-tree repair. The first run of
 ``tmk_vagg_lane``, on earlier RTL, missed hold at the clock tree (port-to-flop
 paths of the right census window, with the port delays taken from the clock
 port), which the SDC fixed by taking port delays from the clock at a flop of
-the unit. Apart from these and ``tmk_lbuf``, no unit has used an attempt that
-failed. ``tmk_mesh`` closes hold at the fast corner by 2.2 ps.
+the unit. Apart from these, ``tmk_lbuf`` and ``tmk_sgm_path1`` (below), no
+unit has used an attempt that failed. ``tmk_mesh`` closes hold at the fast
+corner by 2.2 ps.
+
+SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on 379369f
+and ``tmk_sgm_out`` on ae5ed60. The first attempt of ``tmk_sgm_path1`` (on
+aaf503d), about 30,000 cells after synthesis with its 25 macros, met setup
+after the clock tree on estimated wires, but global routing ended with 60 edges
+overflowing by one track each in the channels between the macros. The routing
+settings of the path units described in `Synthesis and layout`_ came from that
+run, and ``tmk_sgm_path1``, ``tmk_sgm_path2``, ``tmk_sgm_path3`` and
+``tmk_sgm_in`` have no passing layout yet. The mode also changed ``tmk_regs``
+(``SGM_CTRL``), ``tmk_vagg_issue`` and ``tmk_hagg_slot`` (the SGM weight
+codes), so their rows in the README are layouts of the RTL before the mode, and
+they have not been laid out again on this tree.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
@@ -974,8 +1118,8 @@ swapped, ``tmk_tcache_miss`` with one adder made a subtractor, and
 ``tmk_tcache_data`` with the address of one macro rotated by a bit. The
 targets need the repository's history, so they run outside CI, and a change
 to a row's unit or its submodules needs the row's target again. The figures
-below come from one run of each target on this tree, two at a time beside a
-layout and other builds.
+below come from one run of each target on the tree of release 1.0, two at a
+time beside a layout and other builds.
 
 .. list-table::
    :header-rows: 1
@@ -1069,22 +1213,28 @@ layout and other builds.
      - identical
      - 99
 
-Eighteen rows give identical netlists, so their layouts are layouts of this
-tree's netlists. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census`` were laid
-out before the frame configuration gained FLOOR of ``UNIQUENESS``
+Eighteen rows give identical netlists, so their layouts are layouts of the
+netlists of release 1.0. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census``
+were laid out before the frame configuration gained FLOOR of ``UNIQUENESS``
 (``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits
-and moves every field above it, so bit 13 of the older port is bit 21 of this
-tree's, and their netlists differ in those port bits only. The equivalence run
-finds the position of the field from the package, connects the older bits to
-the new port field by field and proves the netlists equivalent. The tile-cache
-parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid out under
-layout wrappers that are now gone, and the flow maps their logic to other gates
-on this tree, so both were laid out again on be8f5de, whose RTL is this
-tree's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and ``tmk_tcache_miss``
-come from runs on the tree of the release, after the register names of
-``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
-``tmk_top_packet_skid`` and the other new modules ran on this tree's RTL and
-need no carry.
+and moves every field above it, so bit 13 of the older port is bit 21 of the
+release's, and their netlists differ in those port bits only. The equivalence
+run finds the position of the field from the package, connects the older bits
+to the new port field by field and proves the netlists equivalent. The
+tile-cache parts ``tmk_tcache_data`` and ``tmk_tcache_miss`` were first laid
+out under layout wrappers that are now gone, and the flow maps their logic to
+other gates on the release's tree, so both were laid out again on be8f5de,
+whose RTL is the release's. The rows of ``tmk_regs``, ``tmk_tcache_data`` and
+``tmk_tcache_miss`` come from runs on the tree of the release, after the
+register names of ``tmk_regs`` had changed. The rows of ``tmk_tcache_fifo``,
+``tmk_top_packet_skid`` and the other new modules ran on the release's RTL and
+needed no carry.
+
+SGM mode came after these runs. Besides the three units that it changed, it
+added ``sgm_enable``, ``sgm_p1`` and ``sgm_p2`` at the low end of
+``tmk_frame_cfg_t``, so on this tree every older field of ``cfg_i`` sits
+15 bits higher than at any row's commit, in the same way as FLOOR moved the
+fields above it. The table above therefore holds for the tree of release 1.0.
 
 The runs cover synthesis and the SDC only. The layout settings of
 ``syn/pnr/config.mk`` are those of each row's own commit, and one of them has
