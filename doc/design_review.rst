@@ -630,8 +630,9 @@ as stated.
        right view and the left-right check on (``sgm_full_post``,
        ``sgm_gray_uniform``, ``sgm_lr_threshold_zero_d128``,
        ``sgm_reset_configuration``), and ``sgm_mode_switch_b2b`` for
-       ``SGM_CTRL`` under a pending START. ``unit-sel`` still runs ASW mode
-       only.
+       ``SGM_CTRL`` under a pending START. ``unit-sel`` runs SGM frames with
+       path sums from the model and a total weight of 512 beside its ASW
+       frames.
    * - 16
      - The timing of the left-path loop was stated for the minimum trees
        only, about 3 cycles, while the chain from the last group of pixel
