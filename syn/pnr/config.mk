@@ -78,6 +78,11 @@ export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
 ifeq ($(UNIT),tmk_sgm_path3)
 export MACRO_PLACE_HALO = 4 4
 endif
+# At 40% detailed placement of path 2 found no site for 406 cells among its
+# macros (DPL-0036), so its die is sized for 30%
+ifeq ($(UNIT),tmk_sgm_path2)
+export CORE_UTILIZATION = 30
+endif
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
