@@ -73,16 +73,12 @@ export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
 # 0.40 it left a 1.1 um channel between macros that the power grid could not
 # repair (PDN-0179).
 export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
-# The macro placer put two macros of path 3 1.1 um apart, a channel the power
-# grid cannot repair (PDN-0179), so its macros keep a wider halo
-ifeq ($(UNIT),tmk_sgm_path3)
+# With a 2 um halo the macro placer left channels between macros that the power
+# grid could not repair (PDN-0179 on paths 2 and 3, also at 30% utilization), or
+# too few sites for the cells among them (DPL-0036 on path 2), and path 1 still
+# overflowed in global routing. With 4 um, path 3 routed globally without
+# overflow.
 export MACRO_PLACE_HALO = 4 4
-endif
-# At 40% detailed placement of path 2 found no site for 406 cells among its
-# macros (DPL-0036), so its die is sized for 30%
-ifeq ($(UNIT),tmk_sgm_path2)
-export CORE_UTILIZATION = 30
-endif
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
