@@ -319,8 +319,44 @@ module tmk_sgm_left
 `ifndef SYNTHESIS
   localparam int unsigned CountWidth = 32;
 
+  // P2 of each value in flight
+  // The bounds take the P2 that a value was formed with. Groups in flight at a
+  // frame start are checked in its cycle, when cfg_i already holds the next P2.
+  // M_0 is formed in the cycle that checks it, L_0 at stage Delay, and A_0 is
+  // bounded by the L_0 slot of its own group.
+  logic [SgmPenaltyWidth-1:0] slot_penalty_q[Groups];
+  logic [SgmPenaltyWidth-1:0] around_penalty_q[SumStage:DifferenceStage];
+  logic [OutputStages-1:0][SgmPenaltyWidth-1:0] output_penalty_q;
+  logic [SgmPathWidth-1:0] minimum_limit;
+  logic [SgmPathWidth-1:0] around_limit;
   logic [SgmPathWidth-1:0] path_limit;
-  assign path_limit = SgmPathWidth'(CensusPointCount) + SgmPathWidth'(cfg_i.sgm_p2);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[Delay]) begin
+      slot_penalty_q[stage_q[Delay].group] <= cfg_i.sgm_p2;
+    end
+    around_penalty_q[SumStage] <= slot_penalty_q[group_i.group];
+    for (int s = SumStage + 1; s <= DifferenceStage; s++) begin
+      around_penalty_q[s] <= around_penalty_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      output_penalty_q <= '0;
+    end else begin
+      output_penalty_q[0] <= cfg_i.sgm_p2;
+      for (int s = 1; s < OutputStages; s++) begin
+        output_penalty_q[s] <= output_penalty_q[s-1];
+      end
+    end
+  end
+
+  assign minimum_limit = SgmPathWidth'(CensusPointCount) + SgmPathWidth'(cfg_i.sgm_p2);
+  assign around_limit = SgmPathWidth'(CensusPointCount) +
+      SgmPathWidth'(around_penalty_q[DifferenceStage]);
+  assign path_limit = SgmPathWidth'(CensusPointCount) +
+      SgmPathWidth'(output_penalty_q[OutputStages-1]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> ready_o)
   else $error("tmk_sgm_left: group taken while not ready");
@@ -446,19 +482,20 @@ module tmk_sgm_left
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[MinimumStage] && stage_q[MinimumStage].last |->
-    y_q <= SgmPathWidth'(CensusPointCount) && minimum <= path_limit)
+    y_q <= SgmPathWidth'(CensusPointCount) && minimum <= minimum_limit)
   else $error("tmk_sgm_left: Y = %0d, M_0 = %0d beyond the bound", y_q, minimum);
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_bound_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[DifferenceStage] && !stage_q[DifferenceStage].restart |->
       around_q[DifferenceStage][l] >= previous_minimum_q &&
-      around_q[DifferenceStage][l] <= path_limit)
+      around_q[DifferenceStage][l] <= around_limit)
     else
       $error(
-          "tmk_sgm_left: A_0 = %0d below M_0 = %0d in lane %0d",
+          "tmk_sgm_left: A_0 = %0d outside M_0 = %0d to %0d in lane %0d",
           around_q[DifferenceStage][l],
           previous_minimum_q,
+          around_limit,
           l
       );
 

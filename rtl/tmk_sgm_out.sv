@@ -171,9 +171,24 @@ module tmk_sgm_out
 
   // Assertions
 `ifndef SYNTHESIS
+  // P2 of the paths of each group in flight
+  // The bound takes the P2 that each path was formed with, at the take for the
+  // upper paths and SgmLeftDelay cycles later for path 0. Groups in flight at a
+  // frame start are summed in its cycle, when sgm_p2_i already holds the next P2.
+  logic [Latency-1:0][SgmPenaltyWidth-1:0] penalty_q;
   logic [SgmSumWidth-1:0] sum_limit;
-  assign sum_limit = SgmSumWidth'(SgmPaths) *
-      (SgmSumWidth'(CensusPointCount) + SgmSumWidth'(sgm_p2_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      penalty_q <= '0;
+    end else begin
+      penalty_q <= {penalty_q[Latency-2:0], sgm_p2_i};
+    end
+  end
+
+  assign sum_limit = SgmSumWidth'(SgmPaths) * SgmSumWidth'(CensusPointCount) +
+      SgmSumWidth'(SgmPaths - 1) * SgmSumWidth'(penalty_q[Latency-1]) +
+      SgmSumWidth'(penalty_q[Latency-SgmLeftDelay-1]);
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_sum_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -531,7 +531,8 @@ module tmk_sgm_path
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_i |-> group_i.cost[l] <= sgm_cost_t'(CensusPointCount));
+      take_i |-> group_i.cost[l] <= sgm_cost_t'(CensusPointCount))
+    else $error("tmk_sgm_path: C = %0d in lane %0d", group_i.cost[l], l);
 
     // A_r >= M_r(q) holds only if the words and the minimum belong together
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[0] |-> best_q[l] >= minimum_q)
@@ -554,7 +555,8 @@ module tmk_sgm_path
   else $error("tmk_sgm_path: prefetch queue underflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !active_q |-> !prefetch_read && !write_valid && !write_push);
+    !active_q |-> !prefetch_read && !write_valid && !write_push)
+  else $error("tmk_sgm_path: memory access or queued write outside an SGM frame");
 
   // Read-before-write order, kept per address as writes and reads of the frame.
   // A read must find exactly one more write than reads (the row above is in,

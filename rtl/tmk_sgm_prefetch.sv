@@ -190,11 +190,13 @@ module tmk_sgm_prefetch
   else $error("tmk_sgm_prefetch: push into a full queue");
 
   if (2 ** CountWidth - 1 > Depth) begin : gen_count_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
+    else $error("tmk_sgm_prefetch: %0d entries in a queue of %0d", count_q, Depth);
   end
 
   // Slots alternate, so a read slot never meets data still on its way
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_slot_i |-> !pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_slot_i |-> !pending_q)
+  else $error("tmk_sgm_prefetch: read slot while the last read data is due");
 
   // A write is only counted for a word that a later read takes
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -70,7 +70,6 @@ module tb_sgm_path_proof #(
     p2 = '0;
     take = 1'b0;
     full_rate_left = 0;
-    idle_cycles = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   end
@@ -78,11 +77,6 @@ module tb_sgm_path_proof #(
   logic start_next;
   logic abort_next;
   logic take_next;
-  int unsigned idle_cycles;
-
-  always @(posedge clk) begin
-    idle_cycles <= (take || !rst_n) ? 0 : idle_cycles + 1;
-  end
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -96,12 +90,8 @@ module tb_sgm_path_proof #(
         width <= coord_t'($urandom_range(MinWidth, Columns));
         height <= coord_t'($urandom_range(1, Rows));
         ndisp <= (DispWidth + 1)'(LaneCount * $urandom_range(1, MaxDisp / LaneCount));
-        // The bound assertions of tmk_sgm_path read the penalties of the
-        // current configuration, so they change only once the path is idle
-        if (idle_cycles > SgmPathLatency) begin
-          p1 <= SgmPenaltyWidth'($urandom);
-          p2 <= SgmPenaltyWidth'($urandom);
-        end
+        p1 <= SgmPenaltyWidth'($urandom);
+        p2 <= SgmPenaltyWidth'($urandom);
       end
       for (int l = 0; l < LaneCount; l++) begin
         cost[l] <= sgm_cost_t'($urandom_range(0, CensusPointCount));
