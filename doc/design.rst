@@ -593,17 +593,26 @@ states. First, from the take of the last group of ``p-1`` the chain through
 ``A_0``, ``C + A_0``, the minimum trees, the fold, the ``M_0`` update and
 ``L_0`` of the first group of ``p`` must finish within ``T + 1`` cycles,
 because that first group is taken one cycle later and forms ``L_0`` at its own
-stage ``T``. That chain is about a dozen 8-bit steps, which the stages above
-spread over six cycles. Second, ``A_0(p, g)`` reads ``L_0(p-1, g+1)``. At
-``G = 8`` group ``g`` of ``p`` is taken 7 cycles after group ``g+1`` of
-``p-1``, whose ``L_0`` appears at stage ``T`` and is registered, so ``T`` can
-be at most 6. A gap in the input only widens both margins.
+stage ``T``. Counting the take of the last group of ``p-1`` as cycle 0, the
+chain therefore ends in cycle ``T + 1 = 7`` and has eight cycles, one more
+than the stages of a single group. Its dozen or so 8-bit steps sit in stages 0
+to 4 of the last group of ``p-1`` (cycles 0 to 4) and in stages 5 and 6 of the
+first group of ``p`` (cycles 6 and 7). In cycle 5 the new ``M_0(p-1)`` only
+moves into the register that stage 5 reads, so the chain has logic in seven of
+its eight cycles.
+Second, ``A_0(p, g)`` reads ``L_0(p-1, g+1)``. At ``G = 8`` group ``g`` of
+``p`` is taken 7 cycles after group ``g+1`` of ``p-1``, whose ``L_0`` appears
+at stage ``T`` and is registered, so ``T`` can be at most 6. A gap in the input
+only widens both margins.
 
 At fewer than 8 groups a pixel is shorter than this loop. ``tmk_sgm_left``
-then lowers ``ready_o`` after the last group of a pixel, for ``T + 2 - G``
-cycles (``T`` at ``G = 1``), so that every group of the next pixel comes late
-enough for the groups of ``L_0`` it reads. The left path then lets a pixel
-through every 8 cycles at 32 to 112 levels and every 7 at 16, as at 128. At
+then lowers ``ready_o`` after the last group of a pixel for ``T + 2 - G``
+cycles, so that group ``g`` of the next pixel is taken at least ``T + 1``
+cycles after group ``g+1`` of this one, whose ``L_0`` it reads and which is
+registered at stage ``T``. At ``G = 1`` there is no group ``g+1``, and the one
+group needs only group 0 of the previous pixel, so the wait is ``T`` cycles,
+one less than the rule gives. The left path then lets a pixel through every 8
+cycles at 32 to 112 levels and every 7 at 16, as at 128. At
 48, 80 and 112 levels (odd ``G``) the upper paths add one more cycle, because
 the last two groups of a pixel each end a word and two such groups are never
 taken in consecutive cycles (see `Path memories`_), so a pixel takes 9 cycles
