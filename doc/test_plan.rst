@@ -2689,7 +2689,8 @@ frame sizes that change between frames are checked only in simulation.
 ``formal-sgm-sim`` runs
 the same checks as concurrent assertions, with the assertions of
 ``tmk_sgm_path``, in Verilator for 300,000 cycles per path at 2 to 4 columns,
-1 to 3 rows and 16 to 128 levels, and the same order is asserted in
+1 to 3 rows and 16 to 128 levels, with new penalties at every frame start,
+also when a frame restarts with vectors in flight, and the same order is asserted in
 ``tmk_sgm_path`` itself in ``unit-sgm`` and every SGM top-level test. Two
 faults planted in a scratch copy show that the checks fire: reads that do not
 wait for the writes of the row above fail the minimum read check at step 3 of
