@@ -3021,17 +3021,23 @@ Netlist runs
 synth``, and neither is part of CI. The first resets it from an unknown state
 in Icarus with the ASAP7 cell models and checks that every control output is
 known. The second runs top-level tests of the harness on the whole netlist
-against the reference model, ``path_16x16_d16`` unless ``GLS_TESTS`` names
-others. Verilator builds each distinct part module of the netlist once as a
-library, and then the glue of ``tmk_top`` and the harness against those
-libraries, so that no RTL of the design but its package is in the build.
+against the reference model, ``path_16x16_d16`` and ``sgm_16x16_d16`` unless
+``GLS_TESTS`` names others. Verilator builds each distinct part module of the
+netlist once as a library, and then the glue of ``tmk_top`` and the harness
+against those libraries, so that no RTL of the design but its package is in the
+build.
 
 ``make netlist-test`` runs top-level tests on the whole synthesized netlist in
 Verilator, which gives no X propagation and no timing, with cell models written
 from the Liberty functions. Each part module runs as a Verilator library behind
 the wrapper that Verilator generates for it, which evaluates the part through
 DPI calls on every change of its inputs and on every edge of its clock and
-reset. The default test, ``path_16x16_d16``, leaves the left-right check, the
+reset. The two default tests run one 16 by 16 frame at 16 levels each, the
+first in ASW mode and the second in SGM mode at P1 = 2 and P2 = 8. In the SGM
+frame the three upper paths read their path memories in every row after the
+first, both penalties enter the path costs, and the confidence plane is
+compared with the disparity and validity. Only 16 columns and 16 levels of
+each path memory are reached. Both tests leave the left-right check, the
 median, refinement and the mesh off, so a second run names
 ``full_radial_random_census`` in ``GLS_TESTS``. A mismatch on the whole netlist
 is not traced to one part.
@@ -3042,8 +3048,10 @@ holds for the whole netlist only as far as an unknown input never makes a gate
 or flop output of the cell models known, which was read from their tables and
 not proved. It tries one idle input pattern and 200 cycles after reset. The
 macro models are generated copies that write a whole word (the platform models
-OR it into the old word), drop a specify block that Icarus rejects, and for
-four shapes come from the 256x32 model.
+OR it into the old word) and drop a specify block that Icarus rejects. A shape
+that the platform has no Verilog model of is made from the 256x32 model, which
+in the shipping netlist is ``fakeram7_128x64`` alone. The reset check starts no
+frame, so it is the same in both modes.
 
 Not covered
 ===========
