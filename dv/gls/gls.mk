@@ -21,9 +21,9 @@ GLS_TIME := /usr/bin/time -v
 # for every cell, so the whole netlist (GLS_X_UNKNOWN=) takes about 10 GB.
 GLS_X_UNKNOWN ?= tmk_[vh]agg_lane
 
-# Tests of make netlist-test and their wall-clock limit in seconds. A second
-# run with other tests reuses the build.
-GLS_TESTS ?= path_16x16_d16
+# Tests of make netlist-test, one in each mode, and their wall-clock limit in
+# seconds. A second run with other tests reuses the build.
+GLS_TESTS ?= path_16x16_d16 sgm_16x16_d16
 GLS_WALL ?= 14400
 GLS_RUN_ARGS = --list dv/tests/list --features dv/tests/features.txt --known dv/tests/known_issues.txt \
   --jobs 1 --wall $(GLS_WALL)
@@ -118,11 +118,15 @@ GLS_LIBRARY_FLAGS := --cc --threads 1 --x-initial unique --x-assign unique -Wno-
   -CFLAGS "-std=c++17 $(GLS_OPT)"
 GLS_FLAGS := $(subst -std=c++17 -O1 ,-std=c++17 $(GLS_OPT) , \
   $(filter-out --build -j $(HARNESS_BUILD_JOBS),$(HARNESS_VFLAGS))) -Wno-style
+# The cover points of SGM mode in tmk_tb_cover read signals inside u_sgm,
+# which the netlist does not keep. The netlist build collects no cover, so a
+# stand-in that only takes the frame cover calls of the harness is bound instead.
+GLS_HARNESS_SV := $(filter-out dv/harness/tmk_tb_cover.sv,$(HARNESS_SV)) dv/gls/tmk_gls_cover.sv
 gls_comma := ,
 gls_space := $(subst ,, )
 
 $(GLS_HARNESS_BIN): $(GLS_NETLIST_DEPENDENCY) $(GLS_TEST_DIR)/netlist.path $(GLS_DIR)/cells_liberty.v \
-  dv/gls/gls_parts.py dv/gls/gls_prep.py $(HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) \
+  dv/gls/gls_parts.py dv/gls/gls_prep.py $(GLS_HARNESS_SV) $(HARNESS_CPP) $(HARNESS_HDR) $(MODEL_CPP) $(MODEL_HDR) \
   rtl/tmk_pkg.sv dv/gls/gls.mk
 	@rm -rf $@ $(GLS_PARTS_DIR) $(GLS_TEST_DIR)/obj $(GLS_TEST_DIR)/build.txt
 	@[ -f "$(GLS_NETLIST)" ] || { echo "netlist-test: FAIL $(GLS_NETLIST) missing"; exit 1; }
@@ -142,7 +146,7 @@ $(GLS_HARNESS_BIN): $(GLS_NETLIST_DEPENDENCY) $(GLS_TEST_DIR)/netlist.path $(GLS
 	done < $(GLS_PARTS_DIR)/libraries.txt
 	@python3 dv/gls/gls_parts.py run $(GLS_TEST_DIR)/verilate.usage $(GLS_MEMORY) -- \
 	  nice -n 10 $(VERILATOR) $(GLS_FLAGS) --Mdir $(GLS_TEST_DIR)/obj -o $(abspath $@) \
-	  rtl/tmk_pkg.sv -f $(GLS_PARTS_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(HARNESS_SV) \
+	  rtl/tmk_pkg.sv -f $(GLS_PARTS_DIR)/sources.f $(GLS_DIR)/cells_liberty.v $(GLS_HARNESS_SV) \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(MODEL_CPP)) > $(GLS_TEST_DIR)/verilate.log 2>&1 \
 	  || { grep -E "%Error|gls-parts" $(GLS_TEST_DIR)/verilate.log | head -20; \
 	    echo "netlist-test: FAIL Verilator, $$(cat $(GLS_TEST_DIR)/verilate.usage)"; exit 1; }
