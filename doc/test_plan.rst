@@ -3025,7 +3025,9 @@ against the reference model, ``path_16x16_d16`` and ``sgm_16x16_d16`` unless
 ``GLS_TESTS`` names others. Verilator builds each distinct part module of the
 netlist once as a library, and then the glue of ``tmk_top`` and the harness
 against those libraries, so that no RTL of the design but its package is in the
-build.
+build. The cover module of the harness is left out and a stand-in bound in its
+place, because its SGM cover points read signals inside ``u_sgm`` that the
+netlist does not keep. No cover is collected on the netlist.
 
 ``make netlist-test`` runs top-level tests on the whole synthesized netlist in
 Verilator, which gives no X propagation and no timing, with cell models written
