@@ -172,8 +172,10 @@ with them on).
 | SGM: bit-exactness against the fixed-point model in the 32 SGM rows of the list and in `unit-sgm` | 0 mismatching pixels and 0 mismatching groups | 0 | `make test` (SGM, the `.ci/run` of 09bba18 below) |
 | SGM: accuracy, 320x240, 64 levels, accuracy scene set, `SGM_CTRL.MODE` 1 and every other register at reset, fixed-point model: valid non-occluded pixels more than one level off, and non-occluded pixels invalid | 4.85% bad (slanted 0.99%, steps 1.13%, periodic 16.01%, flat 1.40%), 27.93% invalid (13.22%, 14.70%, 49.46%, 34.17%) | 6% bad | `make model-accuracy-sgm` |
 | SGM: reset values of P1 and P2 on the tuning scene set by the rule of the test plan (section "SGM penalties"), 70 pairs | no pair meets 6% in every group; the lowest worst group is P1 0, P2 2 with 6.59% (pooled 4.63% bad, 26.96% invalid) | 6% in every group | `make model-tuning-sgm` |
-| SGM: whole design after synthesis, shipping configuration | 1,536,915 cells and 631,920 distinct, 640,142 um2 with the RAM macros; `tmk_sgm` 87,554 cells and 182,906 um2 with its 75 macros; 738 s, peak 5.7 GB | none | `make synth` (379369f) |
-| SGM: whole-design setup slack at the slow corner, 2,500 ps, no placement | +967.8 ps worst (inside `tmk_vagg`), +1,182.6 ps worst in `tmk_sgm`, 0 endpoints failing; 0 combinational paths from an input to an output through more than one unit | 0 | `make synth` (379369f) |
+| SGM: whole design after synthesis, shipping configuration | 1,536,590 cells and 631,595 distinct, 640,170.8 um2 with the RAM macros; `tmk_sgm` 87,229 cells and 182,934.8 um2 with its 75 macros; 800 s with two jobs beside four layouts, peak 5.7 GB | none | `make synth` (74a0292) |
+| SGM: whole-design setup slack at the slow corner, 2,500 ps, no placement | +967.8 ps worst (inside `tmk_vagg`), +1,094.0 ps worst between units, +1,208.9 ps worst on a path into `tmk_sgm` (shadow configuration through `tmk_sel` to the output FIFO) and +1,287.5 ps inside it, 0 endpoints failing; 0 combinational paths from an input to an output through more than one unit | 0 | `make synth` (74a0292) |
+| SGM: synthesized netlist started from an unknown state in Icarus, as in the row of 1.0 | 8 of 8 control outputs known at all 217 samples, and valid, ready and irq low in reset; iverilog 2 min 29 s and 3.98 GB, vvp 31 s and 1.19 GB | every control output known | `make netlist-x` (74a0292) |
+| SGM: `path_16x16_d16` and `sgm_16x16_d16` (P1 2, P2 8) on the whole synthesized netlist | both pass, 0 of 256 pixels differing from the model in each, runs 13 s and 20 s; `sgm_16x16_d128_random` and `sgm_penalty_ends` named in `GLS_TESTS` also pass | pass | `make netlist-test` (netlist of 74a0292, harness of 296b610) |
 | SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of 09bba18 below), `make formal-sgm-above-words-prove` |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
