@@ -1,5 +1,5 @@
 # tmk_hagg after its logic moved into tmk_hagg_slot and tmk_hagg_out (gate,
-# rtl) against its version before the move (gold, @GOLD@/rtl), on every output
+# @GATE@/rtl) against its version before the move (gold, @GOLD@/rtl), on every output
 # and every lane input in every cycle from reset.
 #
 # The seventeen tmk_hagg_lane instances are black boxes in both designs, so
@@ -21,7 +21,7 @@ read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y @GOLD@/rtl @GOLD@/rt
 prep -flatten -top tmk_hagg
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y rtl rtl/tmk_pkg.sv rtl/tmk_hagg.sv --top tmk_hagg
+read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_hagg.sv --top tmk_hagg
 prep -flatten -top tmk_hagg
 
 # Ports, lanes and the wires that stayed in tmk_hagg by equal names, then the

@@ -8,7 +8,7 @@ prep -top tmk_regs
 memory_map
 
 [gate]
-read_slang -DSYNTHESIS --ignore-assertions rtl/tmk_pkg.sv rtl/tmk_regs.sv --top tmk_regs
+read_slang -DSYNTHESIS --ignore-assertions @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_regs.sv --top tmk_regs
 prep -top tmk_regs
 memory_map
 

@@ -15,7 +15,7 @@ read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_
 prep -flatten -top tmk_sel
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_sel_finish --blackboxed-module tmk_sel_norm --blackboxed-module tmk_sel_ring -y rtl rtl/tmk_pkg.sv rtl/tmk_sel.sv --top tmk_sel
+read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_sel_finish --blackboxed-module tmk_sel_norm --blackboxed-module tmk_sel_ring -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_sel.sv --top tmk_sel
 prep -flatten -top tmk_sel
 
 # The ports of the new modules name the same bits as the nets of tmk_sel, and

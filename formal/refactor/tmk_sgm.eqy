@@ -18,7 +18,7 @@ read_slang -DSYNTHESIS --blackboxed-module tmk_sgm_left --blackboxed-module tmk_
 prep -flatten -top tmk_sgm
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module tmk_sgm_left --blackboxed-module tmk_sgm_path -y rtl rtl/tmk_pkg.sv rtl/tmk_sgm.sv --top tmk_sgm
+read_slang -DSYNTHESIS --blackboxed-module tmk_sgm_left --blackboxed-module tmk_sgm_path -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_sgm.sv --top tmk_sgm
 prep -flatten -top tmk_sgm
 
 # The registers and nets that moved keep their names below u_in and u_out

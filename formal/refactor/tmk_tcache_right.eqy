@@ -8,7 +8,7 @@ hierarchy -top tmk_tcache
 prep -flatten -top tmk_tcache
 
 [gate]
-read_slang -DSYNTHESIS --keep-hierarchy -y rtl rtl/tmk_pkg.sv rtl/tmk_tcache.sv --top tmk_tcache -G Right=1 -G FifoDepth=tmk_pkg::TmkDefaultCfg.RightFifoDepth
+read_slang -DSYNTHESIS --keep-hierarchy -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_tcache.sv --top tmk_tcache -G Right=1 -G FifoDepth=tmk_pkg::TmkDefaultCfg.RightFifoDepth
 blackbox tmk_tcache_tag$* tmk_tcache_miss$* tmk_tcache_data$*
 hierarchy -top tmk_tcache
 prep -flatten -top tmk_tcache

@@ -20,7 +20,7 @@ hierarchy -top tmk_top
 prep -flatten -top tmk_top
 
 [gate]
-read_slang -DSYNTHESIS --keep-hierarchy -y rtl rtl/tmk_pkg.sv rtl/tmk_top.sv --top tmk_top
+read_slang -DSYNTHESIS --keep-hierarchy -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_top.sv --top tmk_top
 blackbox tmk_regs$* tmk_rd$* tmk_mesh$* tmk_tcache$* tmk_remap$* tmk_lbuf$* tmk_cwgt$* tmk_vagg$* tmk_hagg$* tmk_sel$* tmk_post$*
 hierarchy -top tmk_top
 prep -flatten -top tmk_top

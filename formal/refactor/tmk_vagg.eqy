@@ -19,7 +19,7 @@ setattr -set keep 1 w:*_q
 opt_clean -purge
 
 [gate]
-read_slang -DSYNTHESIS --ignore-assertions --blackboxed-module tmk_vagg_lane rtl/tmk_pkg.sv rtl/tmk_fifo.sv rtl/tmk_credit_fifo.sv rtl/tmk_vagg_lane.sv rtl/tmk_vagg_issue.sv rtl/tmk_vagg_out.sv rtl/tmk_vagg.sv --top tmk_vagg
+read_slang -DSYNTHESIS --ignore-assertions --blackboxed-module tmk_vagg_lane @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_fifo.sv @GATE@/rtl/tmk_credit_fifo.sv @GATE@/rtl/tmk_vagg_lane.sv @GATE@/rtl/tmk_vagg_issue.sv @GATE@/rtl/tmk_vagg_out.sv @GATE@/rtl/tmk_vagg.sv --top tmk_vagg
 prep -top tmk_vagg
 setattr -set keep 1 w:*_q
 opt_clean -purge
