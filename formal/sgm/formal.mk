@@ -6,48 +6,30 @@ FORMAL_TESTS += formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-pr
 FORMAL_TESTS += formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover formal-sgm-sim
 
 SGM_PROOF_SIZE := 2 columns, 3 rows, 32 levels
-
-.PHONY: formal-sgm formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove
-.PHONY: formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover
-formal-sgm: formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-above-words-prove \
-	formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover formal-sgm-sim
-
-formal-sgm-above-prove:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_prove sgm.sby prove_above
-	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_above_prove "path 2, $(SGM_PROOF_SIZE)"
-
-formal-sgm-left-prove:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_left_prove sgm.sby prove_left
-	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_left_prove "path 1, $(SGM_PROOF_SIZE)"
-
-formal-sgm-right-prove:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_prove sgm.sby prove_right
-	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_right_prove "path 3, $(SGM_PROOF_SIZE)"
+SGM_PATH_above := 2
+SGM_PATH_left := 1
+SGM_PATH_right := 3
 
 # Path 2 at 48 levels, two words a column: about 14 minutes, outside make formal
-.PHONY: formal-sgm-above-words-prove
-formal-sgm-above-words-prove:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_words_prove sgm.sby prove_above_words
-	@python3 tools/sby_result.py $@ prove $(BUILD)/formal/sgm_above_words_prove "path 2, 2 columns, 3 rows, 48 levels"
+SGM_SIZE_above_words := 2 columns, 3 rows, 48 levels
 
-formal-sgm-above-cover:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_above_cover sgm.sby cover_above
-	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_above_cover "path 2, $(SGM_PROOF_SIZE)"
+SGM_PROVE := formal-sgm-above-prove formal-sgm-left-prove formal-sgm-right-prove formal-sgm-above-words-prove
+SGM_COVER := formal-sgm-above-cover formal-sgm-left-cover formal-sgm-right-cover
 
-formal-sgm-left-cover:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_left_cover sgm.sby cover_left
-	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_left_cover "path 1, $(SGM_PROOF_SIZE)"
+.PHONY: formal-sgm $(SGM_PROVE) $(SGM_COVER)
+formal-sgm: $(SGM_PROVE) $(SGM_COVER) formal-sgm-sim
 
-formal-sgm-right-cover:
+# The stem of formal-sgm-above-words-prove is above-words-prove: sby task
+# prove_above_words, work directory sgm_above_words_prove
+sgm_mode = $(lastword $(subst -, ,$*))
+sgm_case = $(subst -,_,$(patsubst %-$(sgm_mode),%,$*))
+sgm_work = $(BUILD)/formal/sgm_$(subst -,_,$*)
+
+$(SGM_PROVE) $(SGM_COVER): formal-sgm-%:
 	@mkdir -p $(BUILD)/formal
-	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/sgm_right_cover sgm.sby cover_right
-	@python3 tools/sby_result.py $@ cover $(BUILD)/formal/sgm_right_cover "path 3, $(SGM_PROOF_SIZE)"
+	cd formal/sgm && TMPDIR=/tmp sby -f -d $(abspath $(sgm_work)) sgm.sby $(sgm_mode)_$(sgm_case)
+	@python3 tools/sby_result.py $@ $(sgm_mode) $(sgm_work) \
+	  "path $(SGM_PATH_$(firstword $(subst _, ,$(sgm_case)))), $(or $(SGM_SIZE_$(sgm_case)),$(SGM_PROOF_SIZE))"
 
 # The harness checks as concurrent SVA in Verilator, with the assertions of
 # tmk_sgm_path, for each path
