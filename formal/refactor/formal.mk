@@ -11,18 +11,22 @@ REFACTOR_RUNS_tmk_tcache := tmk_tcache tmk_tcache_right
 REFACTOR_DIR = $(BUILD)/formal/refactor
 
 # Release 1.0. SGM mode added logic to tmk_vagg, tmk_hagg, tmk_regs and tmk_top
-# after it, so their split is proved on the release tree, read from git too.
-# The other units are proved on the working tree.
+# after it, and three fields to tmk_frame_cfg_t, which eqy cannot pair with the
+# narrower cfg_i of the gold tmk_sel and tmk_tcache. So the split of these units
+# is proved on the release tree, read from git too, and tmk_sgm on this tree.
 RELEASE_1_0 := 7ac69c5
 REFACTOR_HEAD_tmk_vagg := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_hagg := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_regs := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_top := $(RELEASE_1_0)
+REFACTOR_HEAD_tmk_sel := $(RELEASE_1_0)
+REFACTOR_HEAD_tmk_tcache := $(RELEASE_1_0)
 
-# tmk_vagg and tmk_hagg of the working tree in ASW mode against release 1.0.
-# Each <unit>_asw.eqy reads the unit through formal/refactor/<unit>_asw.sv,
+# Units of the working tree with the SGM fields at 0 (ASW mode) against release
+# 1.0. Each <unit>_asw.eqy reads the unit through formal/refactor/<unit>_asw.sv,
 # which takes the frame configuration of 1.0 and holds the SGM fields at 0.
-ASW_UNITS := tmk_vagg tmk_hagg
+ASW_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_tcache
+ASW_RUNS_tmk_tcache := tmk_tcache_asw tmk_tcache_right_asw
 
 # $(call refactor_eqy,TARGET,DIR,GATE,RUNS) writes each RUNS.eqy into DIR with
 # the gold tree in DIR/gold and the gate tree in GATE, runs eqy on it, and
@@ -60,5 +64,5 @@ formal-asw: $(addprefix formal-asw-,$(ASW_UNITS))
 $(addprefix formal-asw-,$(ASW_UNITS)): formal-asw-%:
 	@rm -rf $(REFACTOR_DIR)/asw_$* && mkdir -p $(REFACTOR_DIR)/asw_$*/gold
 	git archive $(RELEASE_1_0) rtl | tar -x -C $(REFACTOR_DIR)/asw_$*/gold
-	$(call refactor_eqy,$@,$(REFACTOR_DIR)/asw_$*,.,$*_asw)
+	$(call refactor_eqy,$@,$(REFACTOR_DIR)/asw_$*,.,$(or $(ASW_RUNS_$*),$*_asw))
 	@echo "formal-asw-$*: $* of $(refactor_tree) with sgm_enable at 0 proved equivalent to its version at $(RELEASE_1_0)"

@@ -1,0 +1,67 @@
+// tmk_sel behind the frame configuration port of release 1.0
+module tmk_sel_asw
+  import tmk_pkg::*;
+#(
+    parameter tmk_cfg_t Cfg = TmkDefaultCfg,
+    // The SGM fields close tmk_frame_cfg_t, so the fields of 1.0 are its upper bits
+    localparam int unsigned SgmFieldsWidth = 1 + 2 * SgmPenaltyWidth,
+    localparam int unsigned ReleaseCfgWidth = $bits(tmk_frame_cfg_t) - SgmFieldsWidth
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic           [ReleaseCfgWidth-1:0] cfg_i,
+    input  logic                                 frame_start_i,
+    input  logic                                 frame_abort_i,
+    input  tmk_hgroup_t                          group_i,
+    input  logic                                 group_valid_i,
+    output logic                                 group_ready_o,
+    output tmk_left_res_t                        left_o,
+    output logic                                 left_valid_o,
+    input  logic                                 left_ready_i,
+    output tmk_right_res_t                       right_o,
+    output logic                                 right_valid_o,
+    input  logic                                 right_ready_i
+);
+
+  // A field added anywhere else would shift the fields of 1.0
+  localparam tmk_frame_cfg_t SgmFields = '{
+      sgm_enable: 1'b1,
+      sgm_p1: '1,
+      sgm_p2: '1,
+      default: '0
+  };
+
+  if (SgmFields != tmk_frame_cfg_t'({SgmFieldsWidth{1'b1}})) begin : gen_layout_check
+    $error("tmk_sel_asw: the SGM fields are not the last of tmk_frame_cfg_t");
+  end
+
+  // SGM fields at 0
+  tmk_frame_cfg_t cfg;
+
+  always_comb begin
+    cfg            = tmk_frame_cfg_t'({cfg_i, SgmFieldsWidth'(0)});
+    cfg.sgm_enable = 1'b0;
+    cfg.sgm_p1     = '0;
+    cfg.sgm_p2     = '0;
+  end
+
+  tmk_sel #(
+      .Cfg(Cfg)
+  ) u_sel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .frame_start_i(frame_start_i),
+      .frame_abort_i(frame_abort_i),
+      .group_i      (group_i),
+      .group_valid_i(group_valid_i),
+      .group_ready_o(group_ready_o),
+      .left_o       (left_o),
+      .left_valid_o (left_valid_o),
+      .left_ready_i (left_ready_i),
+      .right_o      (right_o),
+      .right_valid_o(right_valid_o),
+      .right_ready_i(right_ready_i)
+  );
+
+endmodule
