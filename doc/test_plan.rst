@@ -3010,30 +3010,33 @@ was, and neither is part of CI, because both need the repository's history.
 are equivalent to their versions at 6d48f11, before their logic moved into
 modules of their own, and ``tmk_sgm`` to its version at 379369f
 (``formal/refactor``, one ``.eqy`` file per unit, and
-``make formal-refactor-<unit>`` for one). These are splits of release 1.0
-(7ac69c5), and SGM mode changed the units after it. It added logic to
-``tmk_vagg``, ``tmk_hagg``, ``tmk_regs`` and ``tmk_top``, and its three fields
-of ``tmk_frame_cfg_t`` give ``tmk_sel`` and ``tmk_tcache`` a wider ``cfg_i``
-than their gold versions, which eqy cannot pair. So for these six units the
-new side is read from git at 7ac69c5 too, and the last line of each target
-names both commits. Only ``tmk_sgm`` is proved on the working tree.
-
-``make formal-asw`` then takes ``tmk_vagg``, ``tmk_hagg`` and ``tmk_sel`` from
-1.0 to the working tree. Each is proved equivalent to its version at 7ac69c5 on
-every output in every cycle from reset, with ``sgm_enable``, ``sgm_p1`` and
-``sgm_p2`` held at 0 and the lanes and the parts of ``tmk_sel`` as black boxes,
-as in the refactor proofs. A wrapper in ``formal/refactor`` takes the frame
-configuration of 1.0 at the port and appends the SGM fields at 0, and it stops
-elaboration if they are no longer the last fields of the struct. With
-``sgm_enable`` at 1 in a scratch copy of the wrappers, both aggregation proofs
-fail (31 partitions of the weight register of ``tmk_vagg_issue``, and the one
-partition of ``tmk_hagg``), so ASW mode is what holds the two units to 1.0.
-``tmk_tcache`` has no such target yet, because its black-boxed miss unit takes
-the whole struct. ``tmk_top`` and ``tmk_regs`` differ from 1.0 on purpose (the
-``tmk_sgm`` stage, the block version and ``SGM_CTRL``). ``make layout-carry`` runs the flow's
+``make formal-refactor-<unit>`` for one). ``make layout-carry`` runs the flow's
 synthesis of each layout row that ran on an earlier tree, at that tree and at
 this one, and compares the netlists, or proves them equivalent in Yosys where
 they differ (``syn/pnr/carry.mk``, integration guide, section "Layout runs").
+
+The splits other than that of ``tmk_sgm`` belong to release 1.0 (7ac69c5), and
+SGM mode changed these units after it. It added logic to ``tmk_vagg``,
+``tmk_hagg``, ``tmk_regs`` and ``tmk_top``, and its three fields of
+``tmk_frame_cfg_t`` give ``tmk_sel`` and ``tmk_tcache`` a wider ``cfg_i`` than
+their gold versions, which eqy refuses to pair. So the new side of these six
+proofs is read from git at 7ac69c5 as well, and the last line of each target
+names both commits. ``tmk_sgm`` is proved on the working tree.
+
+``make formal-asw`` then takes ``tmk_vagg``, ``tmk_hagg``, ``tmk_sel`` and both
+caches from 1.0 to the working tree. Each is proved equivalent to its version
+at 7ac69c5 on every output in every cycle from reset, with ``sgm_enable``,
+``sgm_p1`` and ``sgm_p2`` held at 0 and the same black boxes as in its
+refactor proof, except ``tmk_tcache_miss``, which takes the whole struct and is
+read whole. A wrapper in ``formal/refactor`` takes the frame configuration of
+1.0 at the port and appends the SGM fields at 0, and it stops elaboration if
+they are no longer the last fields of the struct. With ``sgm_enable`` at 1 in a
+scratch copy of the wrappers, both aggregation proofs fail (31 partitions of the
+weight register of ``tmk_vagg_issue`` and the one partition of ``tmk_hagg``), as
+they should, because SGM mode replaces the weights. ``tmk_top`` and
+``tmk_regs`` differ from 1.0 on purpose (the ``tmk_sgm`` stage, the block
+version and ``SGM_CTRL``), so they have no such target. Every target of both
+groups passed in 25 s to 6 minutes on a shared machine.
 
 Netlist runs
 ============

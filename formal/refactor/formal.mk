@@ -44,7 +44,7 @@ define refactor_eqy
 endef
 
 # The working tree, named by its commit and whether rtl or formal/refactor differ from it
-refactor_tree = this tree (HEAD $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl formal/refactor \
+refactor_tree = this tree (HEAD $$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl formal/refactor)" \
   || echo ', with uncommitted changes'))
 
 .PHONY: formal-refactor $(addprefix formal-refactor-,$(REFACTOR_UNITS))
@@ -56,7 +56,7 @@ $(addprefix formal-refactor-,$(REFACTOR_UNITS)): formal-refactor-%:
 	$(if $(REFACTOR_HEAD_$*),@mkdir -p $(REFACTOR_DIR)/$*/gate)
 	$(if $(REFACTOR_HEAD_$*),git archive $(REFACTOR_HEAD_$*) rtl | tar -x -C $(REFACTOR_DIR)/$*/gate)
 	$(call refactor_eqy,$@,$(REFACTOR_DIR)/$*,$(if $(REFACTOR_HEAD_$*),$(REFACTOR_DIR)/$*/gate,.),$(or $(REFACTOR_RUNS_$*),$*))
-	@echo "formal-refactor-$*: $* $(if $(REFACTOR_HEAD_$*),at $(REFACTOR_HEAD_$*) )proved equivalent to its version at $(or $(REFACTOR_BASE_$*),$(REFACTOR_BASE))"
+	@echo "formal-refactor-$*: $* $(if $(REFACTOR_HEAD_$*),at $(REFACTOR_HEAD_$*),of $(refactor_tree)) proved equivalent to its version at $(or $(REFACTOR_BASE_$*),$(REFACTOR_BASE))"
 
 .PHONY: formal-asw $(addprefix formal-asw-,$(ASW_UNITS))
 formal-asw: $(addprefix formal-asw-,$(ASW_UNITS))
@@ -65,4 +65,4 @@ $(addprefix formal-asw-,$(ASW_UNITS)): formal-asw-%:
 	@rm -rf $(REFACTOR_DIR)/asw_$* && mkdir -p $(REFACTOR_DIR)/asw_$*/gold
 	git archive $(RELEASE_1_0) rtl | tar -x -C $(REFACTOR_DIR)/asw_$*/gold
 	$(call refactor_eqy,$@,$(REFACTOR_DIR)/asw_$*,.,$(or $(ASW_RUNS_$*),$*_asw))
-	@echo "formal-asw-$*: $* of $(refactor_tree) with sgm_enable at 0 proved equivalent to its version at $(RELEASE_1_0)"
+	@echo "formal-asw-$*: $* of $(refactor_tree) with the SGM fields at 0 proved equivalent to its version at $(RELEASE_1_0)"
