@@ -2658,8 +2658,8 @@ in 115 to 236 s for path 2, 27 to 81 s for path 1 and 21 to 24 s for path 3 in
 three runs of the targets on a shared machine, and the covers took 76 to 152 s.
 ``formal-sgm-above-words-prove`` takes path 2 to 48 levels, two words a column
 with one group in the second, and is left out of ``make formal``. It
-passed in 840 s in a trial run and in 2,582 s and 1,144 s through the target on
-a busier machine. Trials of path 2 at 4 columns and 128 levels (16 minutes), at 2
+passed in 840 s in a trial run, and through the target in 2,582 s and 1,144 s
+on a busier machine. Trials of path 2 at 4 columns and 128 levels (16 minutes), at 2
 columns with 32 to 128 levels (9 minutes) and with free frame sizes of 2 to 4
 columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not finish and were
 stopped, so frames wider than 2 columns, more than two words a column and
