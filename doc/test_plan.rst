@@ -3036,7 +3036,7 @@ weight register of ``tmk_vagg_issue`` and the one partition of ``tmk_hagg``), as
 they should, because SGM mode replaces the weights. ``tmk_top`` and
 ``tmk_regs`` differ from 1.0 on purpose (the ``tmk_sgm`` stage, the block
 version and ``SGM_CTRL``), so they have no such target. Every target of both
-groups passed in 25 s to 6 minutes on a shared machine.
+groups passed in 20 s to 6 minutes on a shared machine.
 
 Netlist runs
 ============
