@@ -2676,12 +2676,12 @@ control.
 elaboration at any other level count than 128, so the memories keep four words
 a column and only the frame is small. Frames of 2 columns, 3 rows and 32
 levels (one word a column) are where abc pdr proved every path within minutes,
-in 115 to 236 s for path 2, 27 to 39 s for path 1 and 21 to 22 s for path 3 in
-two runs of the targets on a shared machine, and the covers took 76 to 130 s.
+in 115 to 236 s for path 2, 27 to 81 s for path 1 and 21 to 24 s for path 3 in
+three runs of the targets on a shared machine, and the covers took 76 to 152 s.
 ``formal-sgm-above-words-prove`` takes path 2 to 48 levels, two words a column
 with one group in the second, and is left out of ``make formal``. It
-passed in 840 s in a trial run and in 2,582 s through the target on a busier
-machine. Trials of path 2 at 4 columns and 128 levels (16 minutes), at 2
+passed in 840 s in a trial run, and through the target in 2,582 s and 1,144 s
+on a busier machine. Trials of path 2 at 4 columns and 128 levels (16 minutes), at 2
 columns with 32 to 128 levels (9 minutes) and with free frame sizes of 2 to 4
 columns, 1 to 3 rows and 16 to 128 levels (23 minutes) did not finish and were
 stopped, so frames wider than 2 columns, more than two words a column and
@@ -3078,11 +3078,35 @@ was, and neither is part of CI, because both need the repository's history.
 ``make formal-refactor`` proves with eqy that ``tmk_vagg``, ``tmk_hagg``,
 ``tmk_sel``, ``tmk_top``, the left and right ``tmk_tcache`` and ``tmk_regs``
 are equivalent to their versions at 6d48f11, before their logic moved into
-modules of their own (``formal/refactor``, one ``.eqy`` file per unit, and
+modules of their own, and ``tmk_sgm`` to its version at 379369f
+(``formal/refactor``, one ``.eqy`` file per unit, and
 ``make formal-refactor-<unit>`` for one). ``make layout-carry`` runs the flow's
 synthesis of each layout row that ran on an earlier tree, at that tree and at
 this one, and compares the netlists, or proves them equivalent in Yosys where
 they differ (``syn/pnr/carry.mk``, integration guide, section "Layout runs").
+
+The splits other than that of ``tmk_sgm`` belong to release 1.0 (7ac69c5), and
+SGM mode changed these units after it. It added logic to ``tmk_vagg``,
+``tmk_hagg``, ``tmk_regs`` and ``tmk_top``, and its three fields of
+``tmk_frame_cfg_t`` give ``tmk_sel`` and ``tmk_tcache`` a wider ``cfg_i`` than
+their gold versions, which eqy refuses to pair. So the new side of these six
+proofs is read from git at 7ac69c5 as well, and the last line of each target
+names both commits. ``tmk_sgm`` is proved on the working tree.
+
+``make formal-asw`` then takes ``tmk_vagg``, ``tmk_hagg``, ``tmk_sel`` and both
+caches from 1.0 to the working tree. Each is proved equivalent to its version
+at 7ac69c5 on every output in every cycle from reset, with ``sgm_enable``,
+``sgm_p1`` and ``sgm_p2`` held at 0 and the same black boxes as in its
+refactor proof, except ``tmk_tcache_miss``, which takes the whole struct and is
+read whole. A wrapper in ``formal/refactor`` takes the frame configuration of
+1.0 at the port and appends the SGM fields at 0, and it stops elaboration if
+they are no longer the last fields of the struct. With ``sgm_enable`` at 1 in a
+scratch copy of the wrappers, both aggregation proofs fail (31 partitions of the
+weight register of ``tmk_vagg_issue`` and the one partition of ``tmk_hagg``), as
+they should, because SGM mode replaces the weights. ``tmk_top`` and
+``tmk_regs`` differ from 1.0 on purpose (the ``tmk_sgm`` stage, the block
+version and ``SGM_CTRL``), so they have no such target. Every target of both
+groups passed in 20 s to 6 minutes on a shared machine.
 
 Netlist runs
 ============
