@@ -216,9 +216,9 @@ no layout.
 | `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,694 | 7,542 | 40.9% | +699.9 | +17.4 | 0 | pass | be8f5de |
 | `tmk_tcache_miss` (left cache) | 5,029 | 693 | 41.6% | +583.2 | +40.3 | 0 | pass | be8f5de |
-| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,159 | 1,137 | 35.9% | +928.5 | +23.1 | 0 | pass | 96b89e2, RTL changed since (SGM weight codes) |
+| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,199 | 1,141 | 35.8% | +910.4 | +26.4 | 0 | pass | 74a0292 |
 | `tmk_vagg_out` (rotation to disparity order and output FIFO of `tmk_vagg`) | 13,630 | 2,021 | 40.9% | +808.3 | +35.1 | 0 | pass | 96b89e2 |
-| `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,883 | 582 | 42.3% | +963.5 | +45.8 | 0 | pass | 6f722b6, RTL changed since (SGM weight codes) |
+| `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,944 | 583 | 42.4% | +971.6 | +47.0 | 0 | pass | 74a0292 |
 | `tmk_hagg_out` (stage registers and output FIFO of `tmk_hagg`) | 17,492 | 2,605 | 42.1% | +983.9 | +24.8 | 0 | pass | 6f722b6 |
 | `tmk_sel_head` (input register and candidate masks of `tmk_sel`) | 3,938 | 470 | 25.7% | +896.8 | +34.6 | 0 | pass | 795b5e4 |
 | `tmk_sel_best` (merge loop stage of `tmk_sel`) | 3,456 | 443 | 42.1% | +1,004.0 | +35.4 | 0 | pass | 795b5e4 |
@@ -246,8 +246,9 @@ no layout.
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, unit RTL unchanged since |
-| `tmk_sgm_left` (left path of `tmk_sgm`) | 12,916 | 2,087 | 41.3% | +339.2 | +26.3 | 0 | pass | 379369f |
-| `tmk_sgm_out` (ASW skid buffer, side fields, sum and output FIFO of `tmk_sgm`) | 18,166 | 2,609 | 42.5% | +809.1 | +28.5 | 0 | pass | ae5ed60 |
+| `tmk_sgm_left` (left path of `tmk_sgm`) | 12,916 | 2,087 | 41.3% | +339.2 | +26.3 | 0 | pass | 379369f, RTL changed since only in an assertion |
+| `tmk_sgm_in` (input register, cost extraction and group take of `tmk_sgm`) | 600 | 82 | 37.1% | +1,327.6 | +44.2 | 0 | pass | 74a0292 |
+| `tmk_sgm_out` (ASW skid buffer, side fields, sum and output FIFO of `tmk_sgm`) | 18,166 | 2,609 | 42.5% | +809.1 | +28.5 | 0 | pass | ae5ed60, RTL changed since only in an assertion |
 | `tmk_sgm_path1` (upper-left path of `tmk_sgm` with its 25 macros), first attempt | 30,034 after synthesis | not reached | 40% | +224.1 after the clock tree, estimated wires | repaired at the clock tree | not reached | fail (global routing ended with 60 overflowing edges) | aaf503d, unit RTL unchanged since |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
