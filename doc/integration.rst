@@ -458,14 +458,14 @@ lower bound worked out above, at 1280 by 800 and 30 frames per second.
      - 421,579.9
      - 1,686,319.6
    * - Area after synthesis with the macros, um2
-     - 640,142
-     - 2,560,570
+     - 640,170.8
+     - 2,560,683.2
    * - Average traffic
      - at least 169 MB/s
      - at least 0.68 GB/s
 
 The area after synthesis is the Liberty area of cells and macros that ``make
-synth`` reports for the whole design before buffering, in its run on 379369f
+synth`` reports for the whole design before buffering, in its run on 74a0292
 with SGM mode. It holds no clock tree, fill or routing, and no halo around the
 macros.
 
@@ -543,10 +543,10 @@ disparity instance.
      - 2,571.6
      - 1
      - 2,571.6
-   * - ``tmk_vagg_issue``, RTL before SGM mode
-     - 1,137
+   * - ``tmk_vagg_issue``
+     - 1,140.7
      - 1
-     - 1,137
+     - 1,140.7
    * - ``tmk_vagg_lane``
      - 5,751
      - 16
@@ -555,10 +555,10 @@ disparity instance.
      - 2,020.6
      - 1
      - 2,020.6
-   * - ``tmk_hagg_slot``, RTL before SGM mode
-     - 581.7
+   * - ``tmk_hagg_slot``
+     - 583.4
      - 1
-     - 581.7
+     - 583.4
    * - ``tmk_hagg_lane``
      - 4,019
      - 16
@@ -616,23 +616,23 @@ disparity instance.
      - 1
      - 150
    * - ``tmk_sgm_in``
-     - 0, no layout yet (no macros, logic not counted)
+     - 82.3
      - 1
-     - 0
+     - 82.3
    * - ``tmk_sgm_left``
      - 2,087
      - 1
      - 2,087
    * - ``tmk_sgm_path1`` (with its 25 macros)
-     - 57,615.6, no layout yet (macro outlines only)
+     - 57,615.6, no passing layout (macro outlines only)
      - 1
      - 57,615.6
    * - ``tmk_sgm_path2`` (with its 25 macros)
-     - 57,615.6, no layout yet (macro outlines only)
+     - 57,615.6, no passing layout (macro outlines only)
      - 1
      - 57,615.6
    * - ``tmk_sgm_path3`` (with its 25 macros)
-     - 57,615.6, no layout yet (macro outlines only)
+     - 57,615.6, no passing layout (macro outlines only)
      - 1
      - 57,615.6
    * - ``tmk_sgm_out``
@@ -660,24 +660,24 @@ The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
 the sum holds a layout that does not pass (section "Layout runs").
 
-A row marked "no layout yet" holds no layout area. ``make synth`` maps
-``tmk_sgm`` as one part and gives no area for each of its parts, so such a row
-of an upper path holds the LEF outlines of its 25 macros (20 x 2,793.00 + 5 x
-351.12 = 57,615.6 um2), and that of ``tmk_sgm_in``, which has no macro, holds
-0. The sum therefore leaves out the logic of these parts. After synthesis the
-logic of all of ``tmk_sgm`` takes 12,633.5 um2 (182,906.3 um2 with its 75
-macros on 379369f, less their Liberty area of 170,272.8 um2), which bounds
-theirs before layout adds its buffers and clock tree. When the layout of such
-a part passes, its area from the README replaces the figure in its row, and
-the three sums change with it.
+The three upper paths of ``tmk_sgm`` have no passing layout (section "Layout
+runs"). ``make synth`` maps ``tmk_sgm`` as one part and gives no area for each
+of its parts, so the row of each path holds the LEF outlines of its 25 macros
+(20 x 2,793.00 + 5 x 351.12 = 57,615.6 um2), and the sum leaves out their
+logic. After synthesis the logic of all of ``tmk_sgm`` takes 12,662.0 um2
+(182,934.8 um2 with its 75 macros on 74a0292, less their Liberty area of
+170,272.8 um2), which bounds that of the paths before layout adds its buffers
+and clock tree. After the clock tree the flow reported a design area of
+62,458 to 63,676 um2 for each path in the runs of "Layout runs", tap cells
+included.
 
 The rows of ``tmk_regs``, ``tmk_vagg_issue`` and ``tmk_hagg_slot`` are
 layouts of the RTL before SGM mode, which added ``SGM_CTRL`` to the first and
 the SGM weight codes to the other two. They have not been laid out again on
 this tree, and their areas stand in the sum until they are.
 
-The whole design after ``make synth`` takes 640,142 um2 before buffering (on
-379369f). The outlines of the 104 macros of ``tmk_lbuf`` alone take
+The whole design after ``make synth`` takes 640,170.8 um2 before buffering (on
+74a0292). The outlines of the 104 macros of ``tmk_lbuf`` alone take
 231,769.0 um2 and those of the 75 macros of ``tmk_sgm`` 172,846.8 um2. Like
 the layout rows, every term counts logic cells and macros without fill, tap
 and decap cells, so the sum is not a die area (most units were laid out at a
@@ -856,14 +856,12 @@ Each part netlist is buffered on its own with OpenROAD's ``repair_design``, the
 buffered parts are linked under ``tmk_top``, and OpenSTA times the whole at the
 slow corner against ``syn/pnr/constraint.sdc`` with no placement. The run also
 lists the combinational paths from an input to an output of each unit and fails
-on a chain of them through more than one unit. With SGM mode it gives 1,536,915
-cells (631,920 distinct), 640,142 um2 before buffering and +967.8 ps of worst
-setup and recovery slack, with no combinational path from an input to an output
-through more than one unit. ``tmk_sgm`` takes 87,554 cells and 182,906 um2 with
-its 75 macros, and its worst slack is +1,182.6 ps. These figures come from a
-run on 379369f, before ``tmk_sgm`` moved its input register and output side
-into ``tmk_sgm_in`` and ``tmk_sgm_out``, which ``make formal-refactor-tmk_sgm``
-proves equivalent. The run on be8f5de, the RTL of release 1.0 without the mode,
+on a chain of them through more than one unit. With SGM mode (run on 74a0292)
+it gives 1,536,590 cells (631,595 distinct), 640,170.8 um2 before buffering and
++967.8 ps of worst setup and recovery slack, with no combinational path from an
+input to an output through more than one unit. ``tmk_sgm`` takes 87,229 cells
+and 182,934.8 um2 with its 75 macros, and its worst slack is +1,287.5 ps inside
+the unit. The run on be8f5de, the RTL of release 1.0 without the mode,
 gave 1,449,516 cells (544,521 distinct) and 457,219 um2.
 ``make synth UNIT=<module>`` does the same for one unit.
 
@@ -880,8 +878,9 @@ their parts, each with the parameters that its unit gives it. The per-unit
 layouts cover placement, clock tree, routing and both corners inside each
 unit. Together with ``make synth`` they leave out the routing between units
 and the clock tree across units. Every unit, lane and part of release 1.0
-passes except ``tmk_lbuf``, which misses hold at the fast corner, and the parts
-of ``tmk_sgm`` are not all laid out yet (see `Layout runs`_). The README gives
+passes except ``tmk_lbuf``, which misses hold at the fast corner. Of the parts
+of ``tmk_sgm`` the three upper paths have no passing layout (see `Layout
+runs`_). The README gives
 the figures of each run (section "Layout"), and `Layout area`_ above sums them.
 An SoC flow can take the clock period and the port budgets from the SDC and
 the macro list from the RAM macro tables above.
@@ -949,15 +948,16 @@ pins in all, which would not fit its die edge at 40%, so it takes 20%, as does
 as does ``tmk_sgm_in`` (607 pins). ``tmk_post_write`` is so small that the
 flow's floorplan rounds its core up to 53% utilization.
 
-The three upper paths of ``tmk_sgm`` keep 40% but have routing settings of
-their own, because their cells sit in narrow channels among 25 macros. The
-first run of ``tmk_sgm_path1`` ended in global routing with 60 edges
-overflowing by one track each. The path runs therefore reserve 15% of each
-routing layer (``syn/pnr/tmk_sgm_path_route.tcl``, read at the floorplan in
-place of the platform's script, which reserved 25%), place their cells at a
-density of 0.40 instead of 0.55, and may end global routing with congestion,
-which leaves it to the detailed router, whose DRC count the check still
-reads.
+The three upper paths of ``tmk_sgm`` keep 40% but have settings of their
+own, because their cells sit in channels among 25 macros. Their macros keep a
+4 um halo instead of 2 um, because with 2 um the macro placer left channels
+that the power grid could not fill (PDN-0179) or too few sites for the cells
+among the macros (DPL-0036). They reserve 15% of each routing layer for global
+routing (``syn/pnr/tmk_sgm_path_route.tcl``, read at the floorplan in place of
+the platform's script, which reserves 25%), and global routing may end with
+congestion, which leaves it to the detailed router, whose DRC count the check
+still reads. The placement density stays at 0.55, because the macro placer
+takes it as its target too.
 
 Timing without placement
 ------------------------
@@ -969,9 +969,9 @@ buffering of each part resizes no gate. The worst path lies inside
 ``tmk_vagg``, and the worst paths between units are one-cycle paths from the
 shadow configuration flops of ``tmk_regs``.
 
-The run on 379369f with SGM mode has the same worst paths, and the worst path
+The run on 74a0292 with SGM mode has the same worst paths, and the worst path
 ending in ``tmk_sgm`` runs from the configuration of ``tmk_regs`` through the
-ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,182.6 ps).
+ready of ``tmk_sel`` into the output FIFO count of ``tmk_sgm`` (+1,208.9 ps).
 The port step lists a path once for each unit it passes, so the 2,301 paths
 found before the skid buffers (be8f5de) count some paths more than once. Its
 search stops at 2,000 paths for one pair of unit pins (``u_vagg`` from
@@ -1069,21 +1069,64 @@ on its second, with the hold margin of the clock-tree repair. The first run of
 ``tmk_vagg_lane``, on earlier RTL, missed hold at the clock tree (port-to-flop
 paths of the right census window, with the port delays taken from the clock
 port), which the SDC fixed by taking port delays from the clock at a flop of
-the unit. Apart from these, ``tmk_lbuf`` and ``tmk_sgm_path1`` (below), no
-unit has used an attempt that failed. ``tmk_mesh`` closes hold at the fast
+the unit. Apart from these, ``tmk_lbuf`` and the paths of ``tmk_sgm``
+(below), no unit has used an attempt that failed. ``tmk_mesh`` closes hold at the fast
 corner by 2.2 ps.
 
-SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on 379369f
-and ``tmk_sgm_out`` on ae5ed60. The first attempt of ``tmk_sgm_path1`` (on
-aaf503d), about 30,000 cells after synthesis with its 25 macros, met setup
-after the clock tree on estimated wires, but global routing ended with 60 edges
-overflowing by one track each in the channels between the macros. The routing
-settings of the path units described in `Synthesis and layout`_ came from that
-run, and ``tmk_sgm_path1``, ``tmk_sgm_path2``, ``tmk_sgm_path3`` and
-``tmk_sgm_in`` have no passing layout yet. The mode also changed ``tmk_regs``
-(``SGM_CTRL``), ``tmk_vagg_issue`` and ``tmk_hagg_slot`` (the SGM weight
-codes), so their rows in the README are layouts of the RTL before the mode, and
-they have not been laid out again on this tree.
+SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on
+379369f, ``tmk_sgm_out`` on ae5ed60 and ``tmk_sgm_in`` on 74a0292, where
+``tmk_vagg_issue`` and ``tmk_hagg_slot`` with the SGM weight codes also passed
+again. The three upper paths, about 30,000 cells each after synthesis with
+their 25 macros, have no passing layout. The path RTL is the same in every
+attempt below, and the settings of each are those of ``syn/pnr/config.mk`` at
+its commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Settings
+     - Where it ended
+   * - Path 1, first (aaf503d)
+     - shared settings
+     - global routing, 60 edges overflowing by one track (GRT-0116)
+   * - Path 1, second (9b7ac74)
+     - global routing may end with congestion
+     - stopped in global routing for lack of time
+   * - Paths 1, 2 and 3 (74a0292)
+     - 15% reserved per layer, placement density 0.40
+     - the power grid, a 1.1 um channel between macros (PDN-0179)
+   * - Paths 1 and 2 (9311a10)
+     - 15% reserved per layer
+     - path 1 stopped in global routing, still overflowing after 13 of 30
+       extra iterations; path 2 in detailed placement, 406 cells without a
+       site (DPL-0036)
+   * - Path 3 (e994b5c)
+     - 15% reserved per layer, 4 um halo
+     - global routing without overflow in 258 s (2.41 m of wire), setup
+       +148.4 ps at WC and hold -68.6 ps at BC after the clock tree on
+       estimated wires; detailed routing killed by the kernel's memory killer
+       at 23.0 GB, 20% into its first iteration with 2,161 violations
+   * - Path 2 (84e68d8)
+     - 15% reserved per layer, 30% utilization
+     - the power grid (PDN-0179)
+   * - Paths 1 and 2 (fdc484e)
+     - 15% reserved per layer, 4 um halo
+     - global routing without overflow in 92 s and 207 s (1.33 and 1.32 m of
+       wire), setup +615.7 ps and +604.5 ps at WC after the clock tree on
+       estimated wires, hold repaired there; detailed routing of path 1, run
+       alone from the saved global route with four threads, stopped at
+       14.4 GB, 10% into its first iteration with 12.8 GB in use
+
+In every detailed routing of a path the router's memory grew by about 1 GB
+for each percent of the first iteration, from 2.8 GB when it began, so one run
+would take several times the 23 GB of our build machine, where the other
+units with macros (``tmk_lbuf`` with 104, ``tmk_tcache_data`` with 16) were
+routed. We have not found which part of the path layout drives it. The wide
+read and write buses of the path memory, 20 macros of 256 bits each read
+through one multiplexer and written from one register, spread over a die of
+about 390 um on a side, are the first suspect, and a floorplan of the macros by
+hand around that logic, as ``tmk_lbuf`` has, is the next step.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and

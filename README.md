@@ -168,7 +168,7 @@ with them on).
 | `path_16x16_d16` on the whole synthesized netlist | pass, 0 of 256 pixels differing from the model, run 8.3 s | pass | `make netlist-test` (be8f5de) |
 | SGM: steady-state cycles per output pixel, 128 levels, identity mesh, the memory of the ASW strip | 7.97 (P1 2, P2 8) | 8.5 | `make test` (`sgm_throughput_identity`, SGM) |
 | SGM: the same with a mesh moving sources up to 40 rows | 7.97 (P1 2, P2 8) | 10 | `make test` (`sgm_throughput_vertical`, SGM) |
-| SGM: one 1280x800 frame at 128 levels, `SGM_CTRL` 0x00020001 (P1 0, P2 2), every other register at reset, radial meshes, random memory latency: pixels differing from the model, cycles from START to the end of the frame, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (254,110 invalid in the model), 8,267,591 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame-sgm` (RTL of f140ba5, before `tmk_sgm` moved its logic into `tmk_sgm_in` and `tmk_sgm_out`, which `make formal-refactor-tmk_sgm` proves equivalent) |
+| SGM: one 1280x800 frame at 128 levels, `SGM_CTRL` 0x00020001 (P1 0, P2 2), every other register at reset, radial meshes, random memory latency: pixels differing from the model, cycles from START to the end of the frame, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (254,110 invalid in the model), 8,267,591 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame-sgm` (b813ccc, whose RTL differs from this tree's only in assertions) |
 | SGM: bit-exactness against the fixed-point model in the 32 SGM rows of the list and in `unit-sgm` | 0 mismatching pixels and 0 mismatching groups | 0 | `make test` (SGM, the `.ci/run` of 09bba18 below) |
 | SGM: accuracy, 320x240, 64 levels, accuracy scene set, `SGM_CTRL.MODE` 1 and every other register at reset, fixed-point model: valid non-occluded pixels more than one level off, and non-occluded pixels invalid | 4.85% bad (slanted 0.99%, steps 1.13%, periodic 16.01%, flat 1.40%), 27.93% invalid (13.22%, 14.70%, 49.46%, 34.17%) | 6% bad | `make model-accuracy-sgm` |
 | SGM: reset values of P1 and P2 on the tuning scene set by the rule of the test plan (section "SGM penalties"), 70 pairs | no pair meets 6% in every group; the lowest worst group is P1 0, P2 2 with 6.59% (pooled 4.63% bad, 26.96% invalid) | 6% in every group | `make model-tuning-sgm` |
@@ -250,6 +250,9 @@ no layout.
 | `tmk_sgm_in` (input register, cost extraction and group take of `tmk_sgm`) | 600 | 82 | 37.1% | +1,327.6 | +44.2 | 0 | pass | 74a0292 |
 | `tmk_sgm_out` (ASW skid buffer, side fields, sum and output FIFO of `tmk_sgm`) | 18,166 | 2,609 | 42.5% | +809.1 | +28.5 | 0 | pass | ae5ed60, RTL changed since only in an assertion |
 | `tmk_sgm_path1` (upper-left path of `tmk_sgm` with its 25 macros), first attempt | 30,034 after synthesis | not reached | 40% | +224.1 after the clock tree, estimated wires | repaired at the clock tree | not reached | fail (global routing ended with 60 overflowing edges) | aaf503d, unit RTL unchanged since |
+| `tmk_sgm_path3` (upper-right path with its 25 macros), 4 um macro halo | not reached | 63,676 design area after the clock tree | 42% | +148.4 after the clock tree, estimated wires | −68.6 after the clock tree, estimated wires | 2,161 at 20% of the first iteration | fail (detailed routing killed for memory at 23.0 GB) | e994b5c |
+| `tmk_sgm_path1`, 4 um macro halo | not reached | 63,309 design area after the clock tree | 41% | +615.7 after the clock tree, estimated wires | repaired at the clock tree | 0 at 10% of the first iteration | fail (detailed routing stopped at 14.4 GB) | fdc484e |
+| `tmk_sgm_path2` (upper path with its 25 macros), 4 um macro halo | not reached | 62,458 design area after the clock tree | 41% | +604.5 after the clock tree, estimated wires | repaired at the clock tree | not reached | fail (detailed routing not run, see path 1) | fdc484e |
 
 "Unit RTL unchanged since" means that the unit and every module it instantiates
 have the same source files in this tree apart from the package, that the SDC is
@@ -268,16 +271,15 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 
 ## Known issues
 
-- SGM mode is not signed off. Of its parts `tmk_sgm_left` and `tmk_sgm_out` pass `make pnr`. The first layout of `tmk_sgm_path1` stopped in global routing with 60 overflowing edges among its 25 macros, a second run that lets global routing end with congestion was started on this tree and has no result here, and `tmk_sgm_path2`, `tmk_sgm_path3` and `tmk_sgm_in` have no passing layout yet. `make netlist-x` and `make netlist-test` were not run on this tree, and the whole-block area sum of the integration guide does not include `tmk_sgm`.
+- The three upper paths of `tmk_sgm` (`tmk_sgm_path1` to `tmk_sgm_path3`, each with 25 macros) miss the layout check of `make pnr` after two or more attempts each, and this tree lists the miss. With a 4 um macro halo all three route globally without overflow and meet setup after the clock tree on estimated wires (paths 1 and 2 +615.7 and +604.5 ps with hold repaired there, path 3 +148.4 ps with hold at −68.6 ps), but their detailed routing grows by about 1 GB of memory for each percent of its first iteration and cannot finish in the 23 GB of the build machine (path 3 killed at 23.0 GB at 20%, path 1 stopped at 14.4 GB at 10%). The cause was not found; a floorplan of the path macros by hand is the next step. `tmk_sgm_in`, `tmk_sgm_left` and `tmk_sgm_out` pass, and the whole-block area sum counts each path by its macro outlines only (integration guide, sections "Layout runs" and "Layout area").
 - The penalties of SGM mode were chosen by the rule of the test plan, but no pair of the grid meets 6% in every group of the tuning scene set. The chosen pair, P1 0 and P2 2, has 6.59% in its worst group, lies in a corner of the grid and gives no smoothness penalty for a step of one level. On the accuracy scene set the fixed-point model meets the limit with 4.85%, with 27.93% of the non-occluded pixels invalid against 21.52% in ASW mode. That figure is the model's, and the accuracy scenes were not run through the block in SGM mode, whose SGM rows match the model on every pixel (test plan, section "SGM penalties").
 - The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
 - Below 8 groups a pixel in SGM mode takes about 6.9 cycles at 1 group, 7.9 at 2, 4 and 6, and 8.9 at 3, 5 and 7, because a path memory moves one word every two cycles. Only 128 levels has a throughput target.
-- The bound assertion of the path costs in `tmk_sgm_path` compares with P2 of the present cycle, so a frame start with groups still in flight would check them against the new frame's P2. The block never starts a frame before the previous one has drained, and the proof harness changes the penalties only while the path is idle.
 - The SGM proofs run at 2 columns and 3 rows with the shipping depth of four words a column, because `tmk_sgm_path` elaborates only at 128 levels, and the proof of two words a column at 48 levels runs outside `make formal` (test plan, section "Formal proofs").
-- Of the nine SGM mutant rows, m075 and m080 are killed only by assertions of the design, and the selection of the centre weight codes in `tmk_vagg_issue` and `tmk_hagg_slot` has no row, because no operator of the draw script applies to it (test plan, section "Mutants"). `unit-sel` runs ASW mode only, and `tmk_sel` sees SGM costs only in the top-level tests.
+- Of the twelve SGM mutant rows, m075 and m080 are killed only by assertions of the design. m082 to m084, on the SGM selects of `tmk_vagg_issue` and `tmk_hagg_slot`, are killed in the first frame of `unit-agg`, which runs in ASW mode, so they show that the selects are in place but not the value forced in SGM mode (test plan, section "Mutants"). The SGM frames of `unit-sel` also drive path sums that no census cost volume produces, beside realistic ones.
 
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
-- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode changed `tmk_regs`, `tmk_vagg_issue`, `tmk_hagg_slot` and `tmk_top` after that, so on this tree the layout rows of the first three belong to the RTL before the mode and were not run again, and the refactor proofs of `tmk_regs`, `tmk_vagg`, `tmk_hagg` and `tmk_top` fail, because the mode is new logic (integration guide, section "Layout runs").
+- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode added its fields at the low end of the configuration struct, so on this tree the configuration bits of every unit that takes the struct sit 15 places higher, and `make layout-carry` was not run again. `make formal-refactor` now proves the splits on the tree of 1.0 (7ac69c5), and `make formal-asw` proves `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both caches of this tree, with the SGM fields at 0, equivalent to 1.0. `tmk_top` and `tmk_regs` have no such proof, because they differ from 1.0 on purpose (integration guide, section "Layout runs", and test plan, section "Refactoring and layout carry").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
@@ -291,7 +293,7 @@ attempt, which misses hold, to 489,187.6 um2 for one instance and
 - At 32 levels or fewer the engine runs slightly slower than one pixel per period, because the census ring reads a column every two cycles with two-cycle pad steps and `tmk_sel` and `tmk_post` also pace it there. Only 128 levels has a throughput target (design document, section "Pixel period", and design review, section "Line-buffer column registers").
 - `REC_MISS_LEFT` and `REC_MISS_RIGHT` are held to a floor but not predicted, because the specification leaves the tile-cache geometry open. Only `counters_b2b_page_vary` delays the memory model's close of a frame past the next frame's first request, which elsewhere comes 5 cycles after the interrupt that closes it, and requests that meet in one cycle of the sequencer run only in `unit-regs` with stubs, because the harness cannot see the cycle a frame ends (test plan, section "Not covered").
 - Some harness checks are weaker than they look, because the ports show neither the phantom steps nor which plane's last response ends a frame. The phantom sweeps rest on an argument, only three tests bring a request up to the stop limit after an error or an ABORT, the three events at the 16-ID read limit were placed from runs of this RTL, and the frame-end read check passes with a margin of thousands of cycles. The frame-end fault that no test catches is proved equivalent by `make formal-equiv-frame-end` under the AXI4 order of AW and B, which the memory model checks on itself (test plan, sections "Not covered", "Reads at the limit and at the frame end" and "Frame end after both planes").
-- The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models four macro shapes from the 256x32 one, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
+- The AXI handshake in the first cycle after reset is only offered by the memory, because the block raises no request before START. The split into bursts is checked but not predicted, because the specification leaves it open beyond the 4 KB rule, `make netlist-x` models `fakeram7_128x64` from the 256x32 macro model, and the proofs take reset at whole clock cycles (test plan, sections "Not covered", "Netlist runs" and "Formal proofs").
 - The column-cyclic horizontal window leaves `tmk_hagg_lane` no smaller after synthesis (`make synth UNIT=tmk_hagg_lane`), and the power it was meant to save was not measured, because no make target measures power (design review, section "Power, size and repeated logic").
 - `tmk_cwgt` copies struct fields one by one, so a missed field is caught only by lint, `tmk_cwgt_hweight` has no valid of its own, `tmk_post_write` relies on its packers to offer no burst during an abort, and `tmk_tcache` elaborates only at the default cache geometry (design document, section "Known limits").
 - The 6% accuracy limit counts only valid non-occluded pixels more than one level off, as the specification defines it (section "Accuracy"). A reading that also counted invalid pixels would miss it, at a strict rate of 26.78% (`make test`, `accuracy_320x240_d64`).
