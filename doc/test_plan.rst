@@ -2170,10 +2170,40 @@ The SGM rows of ``dv/tests/list`` are these.
    * - ``sgm_mode_switch_b2b``
      - ASW, SGM, SGM with P1 above P2 and ASW again, back to back with new
        sizes, ``SGM_CTRL`` written only once the next START is pending
+   * - ``sgm_80x32_d80_random``, ``sgm_112x48_d112_random``,
+       ``sgm_penalty_ends_d112``
+     - Odd group counts (5 and 7 groups a pixel, 3 in ``sgm_p1_above_p2``),
+       with drawn penalties and with P1 and P2 at 0 and 127 in the pairs
+       that ``sgm_penalty_ends`` leaves out
+   * - ``sgm_narrow_16x48_d112``, ``sgm_narrow_32x32_d80``
+     - Frames of 16 and 32 columns, narrower than the range, with the
+       left-right check, median, refinement and uniqueness test on
+   * - ``sgm_uniqueness_margin_d48``
+     - The uniqueness and margin tests at ratio 96 and floor 6 with drawn
+       penalties (``--expect-unique ratio,margin``). Penalties at 0 make
+       ``S = 4C``, so many pixels tie
+   * - ``sgm_mesh_radial_pressure_post``
+     - The radial mesh with every read ID in flight, as in
+       ``sgm_mesh_cache_pressure``, with every post-processing step on
+   * - ``sgm_abort_sweep_d48``, ``sgm_abort_sweep_d112``,
+       ``sgm_abort_first_rows``, ``sgm_reset_sweep_d48``
+     - ABORT every 1,000 or 200 cycles from START to the frame end, ABORT
+       in output rows 0, 1, 2 and the last under held channels, and port
+       resets every 1,800 cycles, each followed by a compared frame. The
+       ``SGM_CTRL`` lists are chosen so that the aborted or reset frames run
+       in SGM mode and the next frames alternate between ASW and SGM mode
+   * - ``sgm_err_write_pending_asw``, ``sgm_err_read_asw_pending_sgm``
+     - An AXI error with the next START pending, where the pending frame
+       runs in the other mode
+   * - ``sgm_mode_flip_b2b_d112``
+     - SGM and ASW in turn at one size and 112 levels, back to back, with
+       ``SGM_CTRL`` written once the next START is pending
    * - ``sgm_random_draw_301``, ``sgm_random_draw_302``,
-       ``sgm_random_draw_303_w192_d128``
+       ``sgm_random_draw_303_w192_d128``, ``sgm_random_draw_304_d80``,
+       ``sgm_random_draw_305_d112``, ``sgm_random_draw_306_w16``
      - Size, range, scene, meshes and registers drawn from the seed as in
-       `Random draws`_, in SGM mode with random penalties
+       `Random draws`_, in SGM mode with random penalties, three of them
+       at a fixed range or width
    * - ``sgm_throughput_identity``, ``sgm_throughput_vertical``
      - The two throughput strips of `Targets`_ in SGM mode, against the same
        limits of 8.5 and 10 cycles per pixel
