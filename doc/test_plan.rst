@@ -2170,6 +2170,10 @@ The SGM rows of ``dv/tests/list`` are these.
    * - ``sgm_mode_switch_b2b``
      - ASW, SGM, SGM with P1 above P2 and ASW again, back to back with new
        sizes, ``SGM_CTRL`` written only once the next START is pending
+   * - ``sgm_widest_rows_d112``, ``sgm_widest_rows_d16``
+     - 1280-column rows at 7 groups a pixel, where the last word of each
+       column in a path memory holds one group, and at 1 group a pixel,
+       where ``tmk_sgm`` may hold its input off, with the left-right check
    * - ``sgm_80x32_d80_random``, ``sgm_112x48_d112_random``,
        ``sgm_penalty_ends_d112``
      - Odd group counts (5 and 7 groups a pixel, 3 in ``sgm_p1_above_p2``),
