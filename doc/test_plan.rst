@@ -2196,6 +2196,11 @@ The SGM rows of ``dv/tests/list`` are these.
        resets every 1,800 cycles, each followed by a compared frame. The
        ``SGM_CTRL`` lists are chosen so that the aborted or reset frames run
        in SGM mode and the next frames alternate between ASW and SGM mode
+   * - ``sgm_starve_mid_frame``, ``sgm_write_hold_patterns``
+     - R withheld for 8,000 cycles from output row 16, until the engine
+       runs dry, and the AW, W and B channels held in patterns with delayed
+       B responses, so that ``tmk_sgm`` waits on its input and on its
+       output credits in mid-frame
    * - ``sgm_err_write_pending_asw``, ``sgm_err_read_asw_pending_sgm``
      - An AXI error with the next START pending, where the pending frame
        runs in the other mode
