@@ -2217,6 +2217,24 @@ The SGM rows of ``dv/tests/list`` are these.
      - The two throughput strips of `Targets`_ in SGM mode, against the same
        limits of 8.5 and 10 cycles per pixel
 
+The list runner has no seed option, so a row is run on another seed by hand
+with its own options and ``--seed N`` at the end, which replaces the row's
+seed, for example::
+
+    build/harness/tmk_harness --name sgm_random_draw_301 --randomize --frames 2 \
+        --back-to-back --set SGM_CTRL=random --compare all --seed 7005
+
+The random SGM rows were run this way on seeds 7000 and up, about 1,500 runs
+over 47 rows (from 5 seeds of ``sgm_widest_rows`` to 150 of
+``sgm_16x16_d128_random``), beside 44 runs of four ASW draws. No run showed a
+mismatch with the model, a failed assertion or a time-out. The only failures
+were cover goals that a seed's draw can miss. ``--layout page`` asks for a
+write burst of each plane split at a 4 KB boundary, which 11 of 50 seeds of
+``sgm_random_draw_302`` and 3 of 12 of the ASW row ``random_draw_103`` did
+not reach. ``--expect-unique margin`` asks for a pixel that fails the margin
+test alone, which 4 of 20 seeds of ``sgm_uniqueness_margin_d48`` did not
+reach when both penalties were drawn near 127.
+
 Unit testbench of the SGM unit
 ------------------------------
 
