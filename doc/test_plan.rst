@@ -2224,9 +2224,9 @@ seed, for example::
     build/harness/tmk_harness --name sgm_random_draw_301 --randomize --frames 2 \
         --back-to-back --set SGM_CTRL=random --compare all --seed 7005
 
-The random SGM rows were run this way on seeds 7000 and up, about 1,500 runs
-over 47 rows (from 5 seeds of ``sgm_widest_rows`` to 150 of
-``sgm_16x16_d128_random``), beside 44 runs of four ASW draws. No run showed a
+The SGM rows were run this way on seeds 7000 and up, 1,459 runs over 44 rows
+(from 5 seeds of ``sgm_widest_rows`` to 150 of ``sgm_16x16_d128_random``),
+beside 44 runs of four ASW draws. No run showed a
 mismatch with the model, a failed assertion or a time-out. The only failures
 were cover goals that a seed's draw can miss. ``--layout page`` asks for a
 write burst of each plane split at a 4 KB boundary, which 11 of 50 seeds of
