@@ -2170,13 +2170,70 @@ The SGM rows of ``dv/tests/list`` are these.
    * - ``sgm_mode_switch_b2b``
      - ASW, SGM, SGM with P1 above P2 and ASW again, back to back with new
        sizes, ``SGM_CTRL`` written only once the next START is pending
+   * - ``sgm_widest_rows_d112``, ``sgm_widest_rows_d16``
+     - 1280-column rows at 7 groups a pixel, where the last word of each
+       column in a path memory holds one group, and at 1 group a pixel,
+       where ``tmk_sgm`` may hold its input off, with the left-right check
+   * - ``sgm_80x32_d80_random``, ``sgm_112x48_d112_random``,
+       ``sgm_penalty_ends_d112``
+     - Odd group counts (5 and 7 groups a pixel, 3 in ``sgm_p1_above_p2``),
+       with drawn penalties and with P1 and P2 at 0 and 127 in the pairs
+       that ``sgm_penalty_ends`` leaves out
+   * - ``sgm_narrow_16x48_d112``, ``sgm_narrow_32x32_d80``
+     - Frames of 16 and 32 columns, narrower than the range, with the
+       left-right check, median, refinement and uniqueness test on
+   * - ``sgm_uniqueness_margin_d48``
+     - The uniqueness and margin tests at ratio 96 and floor 6 with drawn
+       penalties (``--expect-unique ratio,margin``). Penalties at 0 make
+       ``S = 4C``, so many pixels tie
+   * - ``sgm_mesh_radial_pressure_post``
+     - The radial mesh with every read ID in flight, as in
+       ``sgm_mesh_cache_pressure``, with every post-processing step on
+   * - ``sgm_abort_sweep_d48``, ``sgm_abort_sweep_d112``,
+       ``sgm_abort_first_rows``, ``sgm_reset_sweep_d48``
+     - ABORT every 1,000 or 200 cycles from START to the frame end, ABORT
+       in output rows 0, 1, 2 and the last under held channels, and port
+       resets every 1,800 cycles, each followed by a compared frame. The
+       ``SGM_CTRL`` lists are chosen so that the aborted or reset frames run
+       in SGM mode and the next frames alternate between ASW and SGM mode
+   * - ``sgm_starve_mid_frame``, ``sgm_write_hold_patterns``
+     - R withheld for 8,000 cycles from output row 16, until the engine
+       runs dry, and the AW, W and B channels held in patterns with delayed
+       B responses, so that ``tmk_sgm`` waits on its input and on its
+       output credits in mid-frame
+   * - ``sgm_err_write_pending_asw``, ``sgm_err_read_asw_pending_sgm``
+     - An AXI error with the next START pending, where the pending frame
+       runs in the other mode
+   * - ``sgm_mode_flip_b2b_d112``
+     - SGM and ASW in turn at one size and 112 levels, back to back, with
+       ``SGM_CTRL`` written once the next START is pending
    * - ``sgm_random_draw_301``, ``sgm_random_draw_302``,
-       ``sgm_random_draw_303_w192_d128``
+       ``sgm_random_draw_303_w192_d128``, ``sgm_random_draw_304_d80``,
+       ``sgm_random_draw_305_d112``, ``sgm_random_draw_306_w16``
      - Size, range, scene, meshes and registers drawn from the seed as in
-       `Random draws`_, in SGM mode with random penalties
+       `Random draws`_, in SGM mode with random penalties, three of them
+       at a fixed range or width
    * - ``sgm_throughput_identity``, ``sgm_throughput_vertical``
      - The two throughput strips of `Targets`_ in SGM mode, against the same
        limits of 8.5 and 10 cycles per pixel
+
+The list runner has no seed option, so a row is run on another seed by hand
+with its own options and ``--seed N`` at the end, which replaces the row's
+seed, for example::
+
+    build/harness/tmk_harness --name sgm_random_draw_301 --randomize --frames 2 \
+        --back-to-back --set SGM_CTRL=random --compare all --seed 7005
+
+The SGM rows were run this way on seeds 7000 and up, 1,459 runs over 44 rows
+(from 5 seeds of ``sgm_widest_rows`` to 150 of ``sgm_16x16_d128_random``),
+beside 44 runs of four ASW draws. No run showed a
+mismatch with the model, a failed assertion or a time-out. The only failures
+were cover goals that a seed's draw can miss. ``--layout page`` asks for a
+write burst of each plane split at a 4 KB boundary, which 11 of 50 seeds of
+``sgm_random_draw_302`` and 3 of 12 of the ASW row ``random_draw_103`` did
+not reach. ``--expect-unique margin`` asks for a pixel that fails the margin
+test alone, which 4 of 20 seeds of ``sgm_uniqueness_margin_d48`` did not
+reach when both penalties were drawn near 127.
 
 Unit testbench of the SGM unit
 ------------------------------
