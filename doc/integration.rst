@@ -491,10 +491,10 @@ disparity instance.
      - Layout area, um2
      - Count
      - Subtotal, um2
-   * - ``tmk_regs``, RTL before SGM mode
-     - 2,763
+   * - ``tmk_regs``
+     - 2,796.5
      - 1
-     - 2,763
+     - 2,796.5
    * - ``tmk_top_read_skid``
      - 203.6
      - 1
@@ -642,7 +642,7 @@ disparity instance.
    * - Sum without ``tmk_lbuf``
      -
      -
-     - 426,228.9
+     - 426,350.1
    * - ``tmk_lbuf`` (with its 104 macros), fourth attempt, misses hold at BC
      - 240,501.5
      - 1
@@ -650,11 +650,11 @@ disparity instance.
    * - One instance
      -
      -
-     - 666,730.4
+     - 666,851.6
    * - Four instances
      -
      - 4
-     - 2,666,921.6
+     - 2,667,406.4
 
 The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
@@ -670,11 +670,6 @@ logic. After synthesis the logic of all of ``tmk_sgm`` takes 12,662.0 um2
 and clock tree. After the clock tree the flow reported a design area of
 62,458 to 63,676 um2 for each path in the runs of "Layout runs", tap cells
 included.
-
-The rows of ``tmk_regs``, ``tmk_vagg_issue`` and ``tmk_hagg_slot`` are
-layouts of the RTL before SGM mode, which added ``SGM_CTRL`` to the first and
-the SGM weight codes to the other two. They have not been laid out again on
-this tree, and their areas stand in the sum until they are.
 
 The whole design after ``make synth`` takes 640,170.8 um2 before buffering (on
 74a0292). The outlines of the 104 macros of ``tmk_lbuf`` alone take
@@ -1075,8 +1070,8 @@ corner by 2.2 ps.
 
 SGM mode added the six parts of ``tmk_sgm``. ``tmk_sgm_left`` passed on
 379369f, ``tmk_sgm_out`` on ae5ed60 and ``tmk_sgm_in`` on 74a0292, where
-``tmk_vagg_issue`` and ``tmk_hagg_slot`` with the SGM weight codes also passed
-again. The three upper paths, about 30,000 cells each after synthesis with
+``tmk_regs`` with ``SGM_CTRL`` and ``tmk_vagg_issue`` and ``tmk_hagg_slot``
+with the SGM weight codes also passed again. The three upper paths, about 30,000 cells each after synthesis with
 their 25 macros, have no passing layout. The path RTL is the same in every
 attempt below, and the settings of each are those of ``syn/pnr/config.mk`` at
 its commit.

@@ -209,7 +209,7 @@ no layout.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | 20,698 | 2,763 | 44.4% | +545.7 | +36.2 | 0 | pass | 1afcc80, RTL changed since (`SGM_CTRL`) |
+| `tmk_regs` | 20,322 | 2,797 | 44.3% | +560.1 | +30.2 | 0 | pass | 74a0292 |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261.0 | +36.9 | 0 | pass | 1afcc80, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
@@ -265,9 +265,10 @@ utilizations (section "Synthesis and layout"), the attempts of `tmk_lbuf` and wh
 changes of the package and of the hold margin ("Layout runs"), and the
 whole-block area sum ("Layout area"). The layout areas of the units, lanes
 and parts, each counted as often as the RTL instantiates it, sum to
-248,686.1 um2 without `tmk_lbuf`, and with the 240,501.5 um2 of its fourth
-attempt, which misses hold, to 489,187.6 um2 for one instance and
-1,956,750.4 um2 for four.
+426,350.1 um2 without `tmk_lbuf`, and with the 240,501.5 um2 of its fourth
+attempt, which misses hold, to 666,851.6 um2 for one instance and
+2,667,406.4 um2 for four. The three upper paths of `tmk_sgm`, which have no
+passing layout, are counted there by the outlines of their macros alone.
 
 ## Known issues
 
