@@ -21,9 +21,11 @@ these units only instantiates and wires. On the tree of 1.0,
 version at 6d48f11.
 
 This tree adds semi-global matching over four paths as a selectable mode (SGM
-mode), and the `ID` register reads 0x544D4B11 (version 1.1). The mode is built
-and tested at the top level, and the known issues list what of its sign-off is
-still open.
+mode), and the `ID` register reads 0x544D4B11 (version 1.1). The mode is built,
+tested against the model and closed in coverage, mutants, proofs and synthesis,
+but its three upper path units miss the layout check of `make pnr`, because
+their detailed routing needs more memory than the build machine has (see the
+known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -196,7 +198,7 @@ of `.ci/run` in 873 s. The release rows of `make test`, `make coverage`,
 
 ### Layout
 
-The whole block, about 1.45 million cells after synthesis, is far above what
+The whole block, about 1.54 million cells after synthesis, is far above what
 one layout run holds, so it is laid out unit by unit from one configuration and
 one SDC (`syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, 2,500 ps), by lane
 for `tmk_vagg` and `tmk_hagg` and by part for `tmk_sel`, `tmk_cwgt`, `tmk_post`
