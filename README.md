@@ -120,6 +120,7 @@ says what each one checks (section "CI and sign-off targets"), and the
 | `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit |
 | `make pnr PNR_UNIT=<module>` | Layout of one unit in the OpenROAD flow on ASAP7 |
 | `make netlist-x`, `make netlist-test` | The netlist of `make synth` leaving reset from an unknown state in Icarus, and in top-level tests |
+| `make formal-refactor`, `make formal-asw` | Equivalence of the split units of 1.0 with their versions before the split, and of this tree's `tmk_vagg`, `tmk_hagg`, `tmk_sel` and caches in ASW mode with 1.0 (both read older trees from git) |
 
 Tools: Verilator 5.052, Yosys 0.69 with read_slang, slang, SymbiYosys, Verible,
 OpenROAD with the ASAP7 platform of OpenROAD-flow-scripts, g++ and Python 3.
