@@ -180,7 +180,7 @@ with them on).
 | SGM: synthesized netlist started from an unknown state in Icarus, as in the row of 1.0 | 8 of 8 control outputs known at all 217 samples, and valid, ready and irq low in reset; iverilog 2 min 29 s and 3.98 GB, vvp 31 s and 1.19 GB | every control output known | `make netlist-x` (74a0292) |
 | SGM: `path_16x16_d16` and `sgm_16x16_d16` (P1 2, P2 8) on the whole synthesized netlist | both pass, 0 of 256 pixels differing from the model in each, runs 13 s and 20 s; `sgm_16x16_d128_random` and `sgm_penalty_ends` named in `GLS_TESTS` also pass | pass | `make netlist-test` (netlist of 74a0292, harness of 296b610) |
 | SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of 09bba18 below), `make formal-sgm-above-words-prove` |
-| SGM: ASW mode of this tree against release 1.0 | `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both tile caches with the SGM fields at 0 proved equivalent to their versions at 7ac69c5, and the split units of 1.0 (read at 7ac69c5) to 6d48f11, in 20 min 37 s | every proof passes | `make formal-asw`, `make formal-refactor` (b964797) |
+| SGM: ASW mode of this tree against release 1.0 | `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both tile caches with the SGM fields at 0 proved equivalent to their versions at 7ac69c5, the split units of 1.0 (read at 7ac69c5) to 6d48f11, and the split `tmk_sgm` to 379369f, in 20 min 37 s | every proof passes | `make formal-asw`, `make formal-refactor` (b964797) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
