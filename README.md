@@ -159,11 +159,11 @@ with them on).
 | The same three rates of the fixed-point model, equal to the block's on every pixel | 5.26%, 21.52%, 26.78%; double model 5.40%, 21.50%, 26.91% | as above | `make model-accuracy` (earlier tree) |
 | Reset value of `UNIQUENESS` on the tuning scene set (eight scenes of each kind in eight groups, none shared with the accuracy set): lowest pooled invalid share among the settings whose bad rate meets 6% in every group | ratio 16, floor 0: worst group 5.87% bad, pooled 4.62% bad, 18.63% invalid, 23.25% strict (double model 4.69%, 18.42%, 23.10%); 48 of the 60 settings of the grid qualify | 6% | `make model-tuning` (earlier tree) |
 | Line and branch coverage per unit | 100% of lines and of branches in every unit (1,557 lines and 860 branches, nine points excluded with reasons); the functions of `tmk_pkg`, counted on their own, 23 of 23 lines and 5 of 5 branches | 90% | `make coverage` |
-| SGM: line and branch coverage per unit, this tree | 100% of lines and of branches in every unit, `tmk_sgm` 268 of 268 lines and 177 of 177 branches (1,899 lines and 1,085 branches in all) | 90% | `make coverage` (SGM, the `.ci/run` of 09bba18 below) |
-| SGM: functional cover bins of the test plan, this tree | 46 of 46 reached, the 12 of SGM mode among them | every bin | `make coverage` (SGM, the `.ci/run` of 09bba18 below) |
+| SGM: line and branch coverage per unit, this tree | 100% of lines and of branches in every unit, `tmk_sgm` 268 of 268 lines and 177 of 177 branches (1,899 lines and 1,085 branches in all) | 90% | `make coverage` (SGM, the `.ci/run` of e07d52a below) |
+| SGM: functional cover bins of the test plan, this tree | 46 of 46 reached, the 12 of SGM mode among them | every bin | `make coverage` (SGM, the `.ci/run` of e07d52a below) |
 | Functional cover bins of the test plan | 34 of 34 reached | every bin | `make coverage` |
 | Proofs | 23 targets, all unbounded: the read tracker at sixteen IDs; the line-buffer ring at 3x5 pixels on 4 banks, at 2x9 pixels on 8 banks with reach 3, and in the aggregation ring's shape (row pad 0, frame pad equal to the reach) at 2x9 pixels on 8 banks with reach 3 and any pixel period from 2 to 8, with its frame bound at the aggregation ring's own 32 banks and reach 15; nine mutants proved equivalent (eight by eqy, one by a SymbiYosys miter, m024 at a reduced size); the frame-end fault of `tmk_post_write` proved equivalent by a SymbiYosys miter | every property proved | `make formal` |
-| Mutant table of deliberate test bugs | 67 rows: 52 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone), m073 to m081 over SGM mode among them | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` (the `.ci/run` of 09bba18 below) |
+| Mutant table of deliberate test bugs | 70 rows: 55 killed, 9 proved equivalent, 0 waived, 6 removed (lines gone), m073 to m084 over SGM mode among them | every run row killed or proved, at most 2 waived | `make mutants`, `make formal` (the `.ci/run` of e07d52a below) |
 | Whole design after synthesis, shipping configuration | 1,449,516 cells in all and 544,521 distinct (each part module counted once, the sixteen lanes of each pass being one module), 457,219 um2 with the RAM macros (before buffering); 585 s with two runs at a time beside three layouts, peak 5.3 GB | none | `make synth` (be8f5de) |
 | Whole-design setup and reset-recovery slack at the slow corner, 2,500 ps, parts buffered, no placement | +967.8 ps worst (inside `tmk_vagg`, from the column counter to a lane's cost register), +1,103.9 ps worst between units (shadow configuration of `tmk_regs` into `tmk_post`), 0 endpoints failing | 0 | `make synth` (be8f5de) |
 | Combinational paths from an input to an output through more than one unit | 0 (2,301 listed before the skid buffers, a path listed once for each unit it passes) | 0 | `make synth` (be8f5de) |
@@ -172,29 +172,26 @@ with them on).
 | SGM: steady-state cycles per output pixel, 128 levels, identity mesh, the memory of the ASW strip | 7.97 (P1 2, P2 8) | 8.5 | `make test` (`sgm_throughput_identity`, SGM) |
 | SGM: the same with a mesh moving sources up to 40 rows | 7.97 (P1 2, P2 8) | 10 | `make test` (`sgm_throughput_vertical`, SGM) |
 | SGM: one 1280x800 frame at 128 levels, `SGM_CTRL` 0x00020001 (P1 0, P2 2), every other register at reset, radial meshes, random memory latency: pixels differing from the model, cycles from START to the end of the frame, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (254,110 invalid in the model), 8,267,591 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame-sgm` (b813ccc, whose RTL differs from this tree's only in assertions) |
-| SGM: bit-exactness against the fixed-point model in the 32 SGM rows of the list and in `unit-sgm` | 0 mismatching pixels and 0 mismatching groups | 0 | `make test` (SGM, the `.ci/run` of 09bba18 below) |
+| SGM: bit-exactness against the fixed-point model in the 52 SGM rows of the list, in `unit-sgm` and in the SGM frames of `unit-sel` | 0 mismatching pixels and 0 mismatching groups | 0 | `make test` (SGM, the `.ci/run` of e07d52a below) |
 | SGM: accuracy, 320x240, 64 levels, accuracy scene set, `SGM_CTRL.MODE` 1 and every other register at reset, fixed-point model: valid non-occluded pixels more than one level off, and non-occluded pixels invalid | 4.85% bad (slanted 0.99%, steps 1.13%, periodic 16.01%, flat 1.40%), 27.93% invalid (13.22%, 14.70%, 49.46%, 34.17%) | 6% bad | `make model-accuracy-sgm` |
 | SGM: reset values of P1 and P2 on the tuning scene set by the rule of the test plan (section "SGM penalties"), 70 pairs | no pair meets 6% in every group; the lowest worst group is P1 0, P2 2 with 6.59% (pooled 4.63% bad, 26.96% invalid) | 6% in every group | `make model-tuning-sgm` |
 | SGM: whole design after synthesis, shipping configuration | 1,536,590 cells and 631,595 distinct, 640,170.8 um2 with the RAM macros; `tmk_sgm` 87,229 cells and 182,934.8 um2 with its 75 macros; 800 s with two jobs beside four layouts, peak 5.7 GB | none | `make synth` (74a0292) |
 | SGM: whole-design setup slack at the slow corner, 2,500 ps, no placement | +967.8 ps worst (inside `tmk_vagg`), +1,094.0 ps worst between units, +1,208.9 ps worst on a path into `tmk_sgm` (shadow configuration through `tmk_sel` to the output FIFO) and +1,287.5 ps inside it, 0 endpoints failing; 0 combinational paths from an input to an output through more than one unit | 0 | `make synth` (74a0292) |
 | SGM: synthesized netlist started from an unknown state in Icarus, as in the row of 1.0 | 8 of 8 control outputs known at all 217 samples, and valid, ready and irq low in reset; iverilog 2 min 29 s and 3.98 GB, vvp 31 s and 1.19 GB | every control output known | `make netlist-x` (74a0292) |
 | SGM: `path_16x16_d16` and `sgm_16x16_d16` (P1 2, P2 8) on the whole synthesized netlist | both pass, 0 of 256 pixels differing from the model in each, runs 13 s and 20 s; `sgm_16x16_d128_random` and `sgm_penalty_ends` named in `GLS_TESTS` also pass | pass | `make netlist-test` (netlist of 74a0292, harness of 296b610) |
-| SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of 09bba18 below), `make formal-sgm-above-words-prove` |
+| SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of e07d52a below), `make formal-sgm-above-words-prove` |
 | SGM: ASW mode of this tree against release 1.0 | `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both tile caches with the SGM fields at 0 proved equivalent to their versions at 7ac69c5, the split units of 1.0 (read at 7ac69c5) to 6d48f11, and the split `tmk_sgm` to 379369f, in 20 min 37 s | every proof passes | `make formal-asw`, `make formal-refactor` (b964797) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
-`.ci/run` on a clean clone of 09bba18 (this tree's RTL) with an empty HOME took
-1,615 s beside three layouts (lint 138 s, elab 161 s, formal 715 s, then test,
-coverage and mutants side by side, mutants 1,521 s). Every stage passed but
-test and coverage, where `read_limit_abort` failed only on its own check that
-each ABORT meets all 16 read IDs in flight. The ABORT at the 30th AR handshake
-met 15 IDs in one round once `tmk_sgm` had added its latency, so the row now
-aborts at the 28th, where all four rounds meet 16 (test plan, section "Reads
-at the limit and at the frame end"). The coverage report on that run's data
-passes. The landing CI of 7ac69c5, the tree of release 1.0, passed every stage
+`.ci/run` on a clean clone of e07d52a (this tree's RTL, before the last
+document changes) with an empty HOME passed every stage in 1,306 s (lint,
+elab, formal, mutants, test and coverage ended 104 s, 124 s, 650 s, 1,206 s,
+1,236 s and 1,306 s after its start), with 159 top-level tests passing in the
+coverage build. The landing CI of d2e3233, the previous tree with SGM mode,
+passed in 1,125 s. The landing CI of 7ac69c5, the tree of release 1.0, passed every stage
 of `.ci/run` in 873 s. The release rows of `make test`, `make coverage`,
 `make formal` and `make mutants` come from the run of 3fa1c14.
 
