@@ -278,6 +278,7 @@ passing layout, are counted there by the outlines of their macros alone.
 - The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
 - Below 8 groups a pixel in SGM mode takes about 6.9 cycles at 1 group, 7.9 at 2, 4 and 6, and 8.9 at 3, 5 and 7, because a path memory moves one word every two cycles. Only 128 levels has a throughput target.
 - The SGM proofs run at 2 columns and 3 rows with the shipping depth of four words a column, because `tmk_sgm_path` elaborates only at 128 levels, and the proof of two words a column at 48 levels runs outside `make formal` (test plan, section "Formal proofs").
+- The SGM rows of the list also passed 1,459 runs on fresh seeds with no mismatch or assertion, but two expectations of their rows hold only at the listed seeds: a write burst split at a 4 KB boundary under `--layout page` was missed on 11 of 50 seeds of `sgm_random_draw_302` (and on 3 of 12 of the ASW row `random_draw_103`), and a pixel failing the margin test alone on 4 of 20 seeds of `sgm_uniqueness_margin_d48` (test plan, section "SGM mode").
 - Of the twelve SGM mutant rows, m075 and m080 are killed only by assertions of the design. m082 to m084, on the SGM selects of `tmk_vagg_issue` and `tmk_hagg_slot`, are killed in the first frame of `unit-agg`, which runs in ASW mode, so they show that the selects are in place but not the value forced in SGM mode (test plan, section "Mutants"). The SGM frames of `unit-sel` also drive path sums that no census cost volume produces, beside realistic ones.
 
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
