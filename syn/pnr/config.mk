@@ -76,8 +76,8 @@ export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
 # With a 2 um halo the macro placer left channels between macros that the power
 # grid could not repair (PDN-0179 on paths 2 and 3, also at 30% utilization), or
 # too few sites for the cells among them (DPL-0036 on path 2), and path 1 still
-# overflowed in global routing. With 4 um, path 3 routed globally without
-# overflow.
+# overflowed in global routing. With 4 um all three route globally without
+# overflow, and their detailed routing runs out of memory (README known issues).
 export MACRO_PLACE_HALO = 4 4
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
