@@ -18,7 +18,7 @@ read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y @GOLD@/rtl @GOLD@/rt
 prep -flatten -top tmk_hagg
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_hagg.sv @GATE@/formal/refactor/tmk_hagg_asw.sv --top tmk_hagg_asw
+read_slang -DSYNTHESIS --blackboxed-module tmk_hagg_lane -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_hagg.sv @GATE@/formal/refactor/tmk_asw_pkg.sv @GATE@/formal/refactor/tmk_hagg_asw.sv --top tmk_hagg_asw
 rename tmk_hagg_asw tmk_hagg
 prep -flatten -top tmk_hagg
 

@@ -1,11 +1,9 @@
 // tmk_hagg in ASW mode behind the frame configuration port of release 1.0
 module tmk_hagg_asw
   import tmk_pkg::*;
+  import tmk_asw_pkg::*;
 #(
-    parameter tmk_cfg_t Cfg = TmkDefaultCfg,
-    // The SGM fields close tmk_frame_cfg_t, so the fields of 1.0 are its upper bits
-    localparam int unsigned SgmFieldsWidth = 1 + 2 * SgmPenaltyWidth,
-    localparam int unsigned ReleaseCfgWidth = $bits(tmk_frame_cfg_t) - SgmFieldsWidth
+    parameter tmk_cfg_t Cfg = TmkDefaultCfg
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -20,27 +18,13 @@ module tmk_hagg_asw
     input  logic                              group_ready_i
 );
 
-  // A field added anywhere else would shift the fields of 1.0
-  localparam tmk_frame_cfg_t SgmFields = '{
-      sgm_enable: 1'b1,
-      sgm_p1: '1,
-      sgm_p2: '1,
-      default: '0
-  };
-
-  if (SgmFields != tmk_frame_cfg_t'({SgmFieldsWidth{1'b1}})) begin : gen_layout_check
+  if (!SgmFieldsLast) begin : gen_layout_check
     $error("tmk_hagg_asw: the SGM fields are not the last of tmk_frame_cfg_t");
   end
 
-  // ASW mode
+  // SGM fields at 0
   tmk_frame_cfg_t cfg;
-
-  always_comb begin
-    cfg            = tmk_frame_cfg_t'({cfg_i, SgmFieldsWidth'(0)});
-    cfg.sgm_enable = 1'b0;
-    cfg.sgm_p1     = '0;
-    cfg.sgm_p2     = '0;
-  end
+  assign cfg = asw_cfg(cfg_i);
 
   tmk_hagg #(
       .Cfg(Cfg)

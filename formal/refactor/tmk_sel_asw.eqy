@@ -17,7 +17,7 @@ read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_
 prep -flatten -top tmk_sel
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_sel_finish --blackboxed-module tmk_sel_norm --blackboxed-module tmk_sel_ring -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_sel.sv @GATE@/formal/refactor/tmk_sel_asw.sv --top tmk_sel_asw
+read_slang -DSYNTHESIS --blackboxed-module tmk_sel_tree --blackboxed-module tmk_sel_finish --blackboxed-module tmk_sel_norm --blackboxed-module tmk_sel_ring -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_sel.sv @GATE@/formal/refactor/tmk_asw_pkg.sv @GATE@/formal/refactor/tmk_sel_asw.sv --top tmk_sel_asw
 rename tmk_sel_asw tmk_sel
 prep -flatten -top tmk_sel
 

@@ -22,7 +22,7 @@ hierarchy -top tmk_tcache
 prep -flatten -top tmk_tcache
 
 [gate]
-read_slang -DSYNTHESIS --keep-hierarchy -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_tcache.sv @GATE@/formal/refactor/tmk_tcache_asw.sv --top tmk_tcache_asw
+read_slang -DSYNTHESIS --keep-hierarchy -y @GATE@/rtl @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_tcache.sv @GATE@/formal/refactor/tmk_asw_pkg.sv @GATE@/formal/refactor/tmk_tcache_asw.sv --top tmk_tcache_asw
 blackbox tmk_tcache_tag$* tmk_tcache_data$*
 rename tmk_tcache_tag$tmk_tcache_asw.u_tcache.u_tag tmk_tcache_tag$tmk_tcache.u_tag
 rename tmk_tcache_data$tmk_tcache_asw.u_tcache.u_data tmk_tcache_data$tmk_tcache.u_data

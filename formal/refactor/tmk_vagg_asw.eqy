@@ -16,7 +16,7 @@ setattr -set keep 1 w:*_q
 opt_clean -purge
 
 [gate]
-read_slang -DSYNTHESIS --ignore-assertions --blackboxed-module tmk_vagg_lane @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_fifo.sv @GATE@/rtl/tmk_credit_fifo.sv @GATE@/rtl/tmk_vagg_lane.sv @GATE@/rtl/tmk_vagg_issue.sv @GATE@/rtl/tmk_vagg_out.sv @GATE@/rtl/tmk_vagg.sv @GATE@/formal/refactor/tmk_vagg_asw.sv --top tmk_vagg_asw
+read_slang -DSYNTHESIS --ignore-assertions --blackboxed-module tmk_vagg_lane @GATE@/rtl/tmk_pkg.sv @GATE@/rtl/tmk_fifo.sv @GATE@/rtl/tmk_credit_fifo.sv @GATE@/rtl/tmk_vagg_lane.sv @GATE@/rtl/tmk_vagg_issue.sv @GATE@/rtl/tmk_vagg_out.sv @GATE@/rtl/tmk_vagg.sv @GATE@/formal/refactor/tmk_asw_pkg.sv @GATE@/formal/refactor/tmk_vagg_asw.sv --top tmk_vagg_asw
 rename tmk_vagg_asw tmk_vagg
 prep -top tmk_vagg
 setattr -set keep 1 w:*_q
