@@ -79,6 +79,14 @@ export FASTROUTE_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_route.tcl
 # overflowed in global routing. With 4 um all three route globally without
 # overflow, and their detailed routing runs out of memory (README known issues).
 export MACRO_PLACE_HALO = 4 4
+# With the placer's macros, every 256x256 pin edge faced another macro 8 um
+# away or the die edge, and the detailed router's memory grew without bound.
+# The macros now stand by hand in two back-to-back pairs of columns with a
+# 24 um channel on every pin edge (tmk_sgm_path_macros.tcl), and the die is
+# sized to that floorplan.
+export DIE_AREA = 0 0 210 580
+export CORE_AREA = 1.08 1.08 208.92 578.92
+export MACRO_PLACEMENT_TCL = $(TMK_ROOT)/syn/pnr/tmk_sgm_path_macros.tcl
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
 endif
