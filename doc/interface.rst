@@ -8,11 +8,13 @@ under adaptive colour weights, and writes a disparity plane and a confidence
 plane back to memory. Software programs it through an APB4 register window and
 starts one frame at a time. A mode bit chooses per frame between the
 adaptive-support-weight aggregation (ASW mode, the reset value) and semi-global
-matching over four paths (SGM mode). This document is the contract for the RTL, the
-reference model and the tests. Everything seen at the ports, in the registers
-and in memory is defined here, bit for bit. It specifies release 1.0 of the
-block with SGM mode added, which the ``ID`` register reports as major version
-1, minor version 1.
+matching over four paths (SGM mode). A search offset places the 128 levels
+that the block evaluates anywhere in a range of 256. This document is the
+contract for the RTL, the reference model and the tests. Everything seen at
+the ports, in the registers and in memory is defined here, bit for bit. It
+specifies release 1.0 of the block with SGM mode and the search offset added,
+which the ``ID`` register reports as major version 1, minor version 2. With
+the offset at its reset value 0, every output is the same as in version 1.1.
 
 The left image is the reference view. All outputs are in left rectified
 coordinates, and left pixel ``x`` matches right pixel ``x - d``.
@@ -215,14 +217,16 @@ Output planes
    * - Disparity
      - ``OUT_DISP_BASE``, ``OUT_DISP_STRIDE``
      - ``2W``
-     - 16-bit little-endian at byte ``2x``, 7.4 fixed point, 0xFFFF invalid
+     - 16-bit little-endian at byte ``2x``, 8.4 fixed point, 0xFFFF invalid
    * - Confidence
      - ``OUT_CONF_BASE``, ``OUT_CONF_STRIDE``
      - ``W``
      - 8-bit at byte ``x``
 
-A valid disparity is the disparity in pixels times 16. Its range is 0 to 2032,
-because a winner at the top of the range is never refined. The confidence of
+A valid disparity is the disparity in pixels times 16. Its range is ``16 o``
+to ``16 (o + D - 1)``, at most 4080 (0x0FF0), because a winner at either end of
+the search window is never refined (see `Search window`_). A disparity below
+128 has the same code as in the 7.4 format of version 1.1. The confidence of
 an invalid pixel is 0. Within a frame the block writes exactly the row bytes of
 every row once, in raster order of addresses per plane, and writes nothing
 else. The bursts of the two planes may interleave in any order. Bytes between the row end and the
@@ -252,7 +256,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x544D4B11
+     - 0x544D4B12
      - Block identifier and version
    * - 0x004
      - ``CTRL``
@@ -418,6 +422,11 @@ Register map
      - 0x00020000
      - ``[0]`` MODE, 0 ASW, 1 SGM, ``[14:8]`` P1 and ``[22:16]`` P2, the
        penalties of SGM mode
+   * - 0x094
+     - ``SEARCH_OFFSET``
+     - RW
+     - 0
+     - ``[7:0]`` OFFSET, the search offset ``o``
    * - 0x100 to 0x15C
      - ``CENSUS_POINT0`` to ``CENSUS_POINT23``
      - RW
@@ -455,7 +464,7 @@ Command and status bits
    * - ``ID``
      - 3:0
      - MINOR
-     - Minor version, 1 in this release
+     - Minor version, 2 in this release
    * - ``CTRL``
      - 0
      - START
@@ -617,6 +626,9 @@ of ``REC_CFG_ERR``, and all checks are evaluated on the programmed values.
      - ``CENSUS_COUNT`` is from 1 to 24
    * - 11
      - DX and DY of census points 0 to ``min(N, 24) - 1`` lie in [-3, 3]
+   * - 12
+     - ``SEARCH_OFFSET.OFFSET + NDISP`` is at most 256, so the top disparity
+       ``o + D - 1`` is at most 255
 
 ``W / 16`` in bit 6 and 7 is ``W >> 4``. A frame that fails any check ends
 without a single memory access and without affecting any unit.
@@ -628,8 +640,8 @@ The reset values form a legal configuration: 1280 by 800 at 128 levels, every
 base 0, the smallest legal strides, the default census pattern and weight table
 below, uniqueness ratio 16 and margin floor 0 (the margin test off), the
 left-right check on with threshold 1, the median and refinement on, confidence
-gain 0, the invalid outside policy, and ASW mode with the SGM penalties
-P1 = 0 and P2 = 2.
+gain 0, the invalid outside policy, ASW mode with the SGM penalties
+P1 = 0 and P2 = 2, and search offset 0.
 
 The default census pattern has six points:
 
@@ -664,7 +676,8 @@ Algorithm
 This section defines every output bit. All arithmetic is on integers of
 unlimited width unless a width is given, ``>>`` on a signed value is an
 arithmetic shift (floor), and ``clamp(v, lo, hi)`` is ``min(max(v, lo), hi)``.
-``N`` is ``CENSUS_COUNT`` and ``D`` is ``NDISP``.
+``N`` is ``CENSUS_COUNT``, ``D`` is ``NDISP`` and ``o`` is
+``SEARCH_OFFSET.OFFSET``.
 
 Rectification
 -------------
@@ -785,19 +798,20 @@ from. For pixel ``p = (x, y)``:
      - ``(x+1, y-1)``
      - ``x = W-1`` or ``y = 0``
 
-For ``d`` from 0 to ``D-1``, when ``q`` lies outside the frame::
+For ``d`` in the search window, from ``o`` to ``o + D - 1`` (see `Search
+window`_), when ``q`` lies outside the frame::
 
     L_r(p, d) = C(p, d)
 
 and otherwise::
 
     A_r(p, d) = min(L_r(q, d), L_r(q, d-1) + P1, L_r(q, d+1) + P1)
-    M_r(q)    = min over e = 0..D-1 of L_r(q, e)
+    M_r(q)    = min over e = o..o+D-1 of L_r(q, e)
     L_r(p, d) = C(p, d) + min(A_r(p, d) - M_r(q), P2)
 
-where the term ``L_r(q, d-1) + P1`` is left out at ``d = 0`` and the term
-``L_r(q, d+1) + P1`` at ``d = D-1``. Only disparities below ``D`` take part,
-whatever ``x`` is. A path therefore starts afresh with ``L_r = C`` at column 0
+where the term ``L_r(q, d-1) + P1`` is left out at ``d = o`` and the term
+``L_r(q, d+1) + P1`` at ``d = o + D - 1``. Only disparities of the window take
+part, whatever ``x`` is, each with its cost as defined in `Census`_. A path therefore starts afresh with ``L_r = C`` at column 0
 (paths 0 and 1), at column ``W-1`` (path 3) and in row 0 (paths 1 to 3), and
 nothing is carried from one frame to the next. The sum is::
 
@@ -818,12 +832,32 @@ output planes are the same in both modes.
 The mode, ``P1`` and ``P2`` are shadowed like every configuration register, so
 a frame runs in one mode from launch to end.
 
+Search window
+-------------
+
+The block evaluates ``D`` disparities a pixel, ``d = o + k`` for the window
+index ``k`` from 0 to ``D - 1``, so the window runs from ``o`` to the top
+disparity ``o + D - 1``, which is at most 255 (configuration check 12). With
+``o = 0`` the window is that of version 1.1. A disparity outside the window is
+never evaluated, neither as a candidate nor as a neighbour in refinement or in
+a path of SGM mode.
+
+A candidate must match a right pixel inside the frame, ``x - d >= 0``. A pixel
+with ``x < o`` therefore has *no candidate*: its output is invalid, its
+confidence is 0 (see `Output`_), and it takes no part in the right view. The
+costs of its window are still formed, and in SGM mode its path costs are still
+carried to its neighbours.
+
+For example, at ``o = 32`` and ``D = 64`` pixel ``x = 40`` has the candidates
+32 to 40, pixel ``x = 200`` the candidates 32 to 95, and pixels 0 to 31 have
+none.
+
 Winner and second cost
 ----------------------
 
-For output pixel ``(x, y)`` the candidates are ``d`` from 0 to
-``dmax = min(D-1, x)``. The winner ``d1`` is the lowest candidate of minimum
-``H``, and ``C1 = H(x, y, d1)``. The second cost ``C2`` is the minimum ``H``
+For output pixel ``(x, y)`` with ``x >= o`` the candidates are ``d`` from ``o``
+to ``dmax = min(o + D - 1, x)``. The winner ``d1`` is the lowest candidate of
+minimum ``H``, and ``C1 = H(x, y, d1)``. The second cost ``C2`` is the minimum ``H``
 over the candidates with ``|d - d1| >= 2``. When there is no such candidate,
 ``C2`` does not exist.
 
@@ -832,9 +866,14 @@ The uniqueness test is off when ``r`` = ``UNIQUENESS.RATIO`` is 0. For ``r`` fro
 ``C1`` and ``C2`` therefore fails at every nonzero ratio, a tie at 0 included.
 In a uniform gray frame every census code is 0, so ``H(x, y, d)`` is 0 exactly
 when no column of the window reaches left of column 0 at ``d``, that is for
-``d <= max(0, x - 15)``, and ``d1 = 0``. With the test on it fails at every
+``d <= max(0, x - 15)``. ``H`` never falls as ``d`` grows, so ``d1 = o`` at
+every pixel with a candidate. At ``o = 0`` the test, when on, fails at every
 pixel with ``x >= 17``, where ``C2`` ties with ``C1`` at 0, and passes at every
-other pixel. With the test off it fails nowhere.
+other pixel. With an offset it fails at every pixel with ``x >= o + 17`` for
+the same reason. At ``o <= x < o + 17`` the cost grows from ``o`` on when the
+weight of distance 0 is nonzero, ``C2`` is ``H(o + 2)`` where that is a
+candidate, and the rule above decides. With the test off it fails at no pixel
+with a candidate.
 
 The margin test compares the gap between the two costs with the total weight
 ``Wt`` of the pixel, defined in section "Right view". With ``f`` =
@@ -848,7 +887,7 @@ common in repeated texture, and the margin test rejects it.
 Refinement
 ----------
 
-With REFINE enabled and ``0 < d1 < dmax``, let ``Cm = H(d1-1)`` and
+With REFINE enabled and ``o < d1 < dmax``, let ``Cm = H(d1-1)`` and
 ``Cp = H(d1+1)``. Then ``den = Cm + Cp - 2 C1`` is at least 1, because the tie
 rule makes ``Cm > C1``, and::
 
@@ -858,12 +897,15 @@ rule makes ``Cm > C1``, and::
 
 ``delta`` is the parabola's vertex offset ``num / (2 den)`` in 1/16 pixel,
 rounded half away from zero, so it lies in [-8, 8]. In every other case
-(``d1 = 0``, ``d1 = dmax`` or REFINE disabled) ``disp = 16 d1``.
+(``d1 = o``, ``d1 = dmax`` or REFINE disabled) ``disp = 16 d1``. The
+refinement therefore stays integer at both ends of the search window, whatever
+``o`` is, because the neighbour outside the window was never evaluated.
 
 Confidence
 ----------
 
-``conf = 0`` when ``C2`` does not exist or is 0. Otherwise::
+``conf = 0`` when the pixel has no candidate, or when ``C2`` does not exist or
+is 0. Otherwise::
 
     q    = floor(256 (C2 - C1) / C2)
     conf = min(255, q << GAIN)
@@ -889,11 +931,15 @@ total weight are::
     Hn(x, y, d) = (H(x, y, d) * r) >> e
 
 For ``Wt = 0`` every ``H`` of the pixel is 0 and ``Hn`` is 0. ``Hn`` is at most
-24 x 512 = 12,288 (14 bits). The right disparity of right pixel ``(xr, y)`` is::
+24 x 512 = 12,288 (14 bits). The right disparity of right pixel ``(xr, y)``
+with ``xr <= W - 1 - o`` is::
 
-    dR(xr, y) = lowest d in [0, min(D-1, W-1-xr)] of minimum Hn(xr + d, y, d)
+    dR(xr, y) = lowest d in [o, min(o + D - 1, W - 1 - xr)] of minimum Hn(xr + d, y, d)
 
-It is an integer. The left winner, the second cost, refinement and confidence
+It is an integer from ``o`` to ``o + D - 1``. Right pixels ``W - o`` to
+``W - 1`` are matched by no left pixel of their row and have no right
+disparity. No left pixel needs one, because ``x - d <= W - 1 - o`` for every
+candidate. The left winner, the second cost, refinement and confidence
 use ``H`` itself, because normalizing by a per-pixel constant would not change
 the left winner.
 
@@ -903,11 +949,15 @@ Output
 The pre-median disparity ``P(x, y)`` is invalid when any of these holds, and
 ``disp`` otherwise:
 
-1. the uniqueness test fails,
-2. the margin test fails,
-3. ``IL(x, y)`` is set,
-4. ``IR(x - d1, y)`` is set,
-5. LR ENABLE is set and ``|d1 - dR(x - d1, y)| > THRESHOLD``.
+1. the pixel has no candidate (``x < o``),
+2. the uniqueness test fails,
+3. the margin test fails,
+4. ``IL(x, y)`` is set,
+5. ``IR(x - d1, y)`` is set,
+6. LR ENABLE is set and ``|d1 - dR(x - d1, y)| > THRESHOLD``.
+
+``d1`` and ``dR`` are whole disparities, offset included, and ``x - d1`` is the
+right pixel that the winner matches.
 
 With MEDIAN disabled the output is ``P``. With MEDIAN enabled an invalid
 ``P(x, y)`` stays invalid. For a valid ``P(x, y)`` the block collects the valid
@@ -1039,6 +1089,14 @@ Where requests meet
    * - ``SGM_CTRL`` written while a frame runs and a start is pending
      - The running frame keeps its mode and penalties, and the pending frame
        launches with the new ones
+   * - ``SEARCH_OFFSET`` written while a frame runs and a start is pending
+     - The running frame keeps its offset, and the pending frame launches with
+       the new one
+   * - A read and a write of the right-column delay in one pixel period (inside
+       the block, at ``o > 0``)
+     - They never meet on one entry. The read of a period returns the column
+       written ``o`` periods before and comes before the period's own write,
+       and at ``o = 0`` the delay is bypassed
    * - A path-memory read and a write of the same column in one cycle (SGM
        mode, inside the block)
      - Cannot happen. Each path memory has a read slot and a write slot in
@@ -1067,7 +1125,7 @@ each READY with probability 25%.
    * - Sources moved up to 40 rows
      - 10
 
-The limits are the same in SGM mode. The tests also report the whole-frame figure (launch to DONE divided by
+The limits are the same in SGM mode and at every search offset. The tests also report the whole-frame figure (launch to DONE divided by
 ``W H``) and the latency from the START write to the first W beat. These two
 have no limit.
 
@@ -1119,5 +1177,10 @@ invalidating more pixels than the unquantized one does.
 
 In SGM mode the same scene set is run with ``SGM_CTRL.MODE`` = 1 and every
 other register at its reset value, and the bad rate of the block must be at
-most 6%. The path costs are exact integers, so there is no double model of
+most 6%.
+
+These limits hold at search offset 0. The test plan also renders the same
+scenes with every disparity 128 levels larger and runs them at ``o = 128``.
+Its bad rate is reported beside the limit of 6% and the double model's rate at
+the same offset. The path costs are exact integers, so there is no double model of
 SGM mode and the two limits against it apply to ASW mode only.

@@ -85,6 +85,11 @@ package tmk_pkg;
   localparam int unsigned RegWidth = 32;
   localparam int unsigned SgmPenaltyWidth = 7;
 
+  // Search offset: the window of MaxDisp levels starts anywhere below SearchRange
+  localparam int unsigned SearchRange = 2 * TmkDefaultCfg.MaxDisp;
+  localparam int unsigned FullDispWidth = $clog2(SearchRange);
+  localparam int unsigned OffsetWidth = FullDispWidth;
+
   // Pipeline stages of the vertical pass lanes, from a group issue to V
   localparam int unsigned VaggStages = 4;
 
@@ -229,6 +234,7 @@ package tmk_pkg;
     logic                                     sgm_enable;
     logic [SgmPenaltyWidth-1:0]               sgm_p1;
     logic [SgmPenaltyWidth-1:0]               sgm_p2;
+    logic [OffsetWidth-1:0]                   search_offset;
   } tmk_frame_cfg_t;
 
   // Error events and per-frame counter increments, one-cycle pulses
@@ -464,22 +470,23 @@ package tmk_pkg;
   // Selection results
   // ---------------------------------------------------------------------------
 
+  // d1 and the right disparity are whole disparities, search offset included
   typedef struct packed {
-    logic [OutDispWidth-1:0] disp;
-    logic [DispWidth-1:0]    d1;
-    logic [ConfWidth-1:0]    conf;
-    logic                    invalid;
-    coord_t                  x;
-    coord_t                  y;
-    logic                    frame_last;
+    logic [OutDispWidth-1:0]  disp;
+    logic [FullDispWidth-1:0] d1;
+    logic [ConfWidth-1:0]     conf;
+    logic                     invalid;
+    coord_t                   x;
+    coord_t                   y;
+    logic                     frame_last;
   } tmk_left_res_t;
 
   typedef struct packed {
-    logic [DispWidth-1:0] disp;
-    logic                 inv_right;
-    coord_t               x;
-    coord_t               y;
-    logic                 frame_last;
+    logic [FullDispWidth-1:0] disp;
+    logic                     inv_right;
+    coord_t                   x;
+    coord_t                   y;
+    logic                     frame_last;
   } tmk_right_res_t;
 
   // Output planes of tmk_post, the index of each plane's packer
