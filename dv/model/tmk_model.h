@@ -143,6 +143,8 @@ struct Config {
   bool sgm_enable = false;
   uint32_t sgm_p1 = 0;
   uint32_t sgm_p2 = 2;
+  // SEARCH_OFFSET OFFSET, the first disparity of the search window
+  uint32_t search_offset = 0;
 
   Config();
 

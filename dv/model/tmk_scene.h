@@ -54,6 +54,9 @@ struct SceneParams {
   int supersample = 2;
   // Largest vertical source displacement of the vertical mesh, in rows
   double vertical_shift = 40.0;
+  // Levels added to every true disparity: the right view is rendered this many
+  // columns further, so that a run at this search offset sees the same scene
+  int disparity_base = 0;
 };
 
 struct StereoFrame {
