@@ -25,6 +25,9 @@ SHARED = {"tmk_fifo.sv": "sel", "tmk_credit_fifo.sv": "vagg"}
 # A --shared entry for the package file overrides this table.
 FUNCTIONS = {"tmk_burst_beats": "post", "tmk_colour": "cwgt", "tmk_absolute_difference": "cwgt",
              "tmk_colour_distance": "cwgt", "tmk_weight_code": "cwgt"}
+# Package constants offered with their whole definition, filled from --constant only, so
+# that a draw without it offers the same lines as before
+CONSTANTS = {}
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 CONTROL_WORDS = re.compile(
@@ -38,6 +41,7 @@ DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t)\b[^
 PROPERTY = re.compile(r"\b(assert|assume|cover|property)\b")
 PACKAGE = re.compile(r"^\s*package\b")
 FUNCTION = re.compile(r"^\s*function\b.*?\b([A-Za-z_]\w*)\s*\(")
+CONSTANT = re.compile(r"^\s*localparam\b[^=]*?\b([A-Za-z_]\w*)\s*(?:\[[^=]*\])?\s*=")
 ENDFUNCTION = re.compile(r"^\s*endfunction\b")
 ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\.\[\]:+\-\s']*?\s(<=|=)\s")
 
@@ -296,19 +300,41 @@ def line_units(path, lines):
         return [unit_of(path)] * len(lines)
     units = []
     function = None
+    constant = None
     for text in lines:
         header = FUNCTION.match(text)
         if header:
             function = header.group(1)
             if path.name not in SHARED and function not in FUNCTIONS:
                 sys.exit(f"mutants_draw: function {function} of {path} has no unit in FUNCTIONS")
-        if function is None:
+        header = CONSTANT.match(text)
+        if function is None and header and header.group(1) in CONSTANTS:
+            constant = header.group(1)
+        if constant is not None:
+            units.append(CONSTANTS[constant])
+            if strip_comment(text).rstrip().endswith(";"):
+                constant = None
+        elif function is None:
             units.append(None)
         else:
             units.append(unit_of(path) if path.name in SHARED else FUNCTIONS[function])
         if ENDFUNCTION.match(text):
             function = None
     return units
+
+
+def constant_lines(lines):
+    """Flags per line: part of the definition of a constant named by --constant."""
+    flags = []
+    inside = False
+    for text in lines:
+        header = CONSTANT.match(text)
+        if header and header.group(1) in CONSTANTS:
+            inside = True
+        flags.append(inside)
+        if inside and strip_comment(text).rstrip().endswith(";"):
+            inside = False
+    return flags
 
 
 def read_table():
@@ -331,6 +357,116 @@ def shuf(lines, count, seed, work):
     return [line for line in result.stdout.splitlines() if line]
 
 
+HUNK = re.compile(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@")
+
+
+def git_diff(revisions):
+    """RTL files that a revision range changes, as (old path, new path, hunks).
+
+    A range A..B compares two commits, and a single revision compares it with the
+    working tree. A path is None for a file added or deleted, and each hunk is
+    (old first, old count, new first, new count) as git prints it with -U0.
+    """
+    if "..." in revisions:
+        sys.exit(f"mutants_draw: give the range as A..B, not {revisions}")
+    command = ["git", "diff", "--no-color", "--no-ext-diff", "-U0", "--find-renames"]
+    command += [part or "HEAD" for part in revisions.split("..", 1)]
+    result = subprocess.run(command + ["--", "rtl"], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"mutants_draw: git diff {revisions} failed: {result.stderr.strip()}")
+    changes = []
+    for line in result.stdout.splitlines():
+        if line.startswith("diff --git "):
+            old, new = line[len("diff --git "):].split(" b/", 1)
+            changes.append([old[len("a/"):], new, []])
+        elif line == "new file mode" or line.startswith("new file mode "):
+            changes[-1][0] = None
+        elif line.startswith("deleted file mode "):
+            changes[-1][1] = None
+        elif HUNK.match(line):
+            numbers = HUNK.match(line).groups()
+            changes[-1][2].append(tuple(int(value) if value is not None else 1
+                                        for value in numbers))
+    return [tuple(change) for change in changes]
+
+
+def tree_matches(revisions):
+    """Whether the RTL of the working tree is that of the range's last revision."""
+    if ".." not in revisions:
+        return True
+    last = revisions.split("..", 1)[1] or "HEAD"
+    return subprocess.run(["git", "diff", "--quiet", last, "--", "rtl"]).returncode == 0
+
+
+def changed_lines(changes):
+    """Lines of the working tree that the change adds or modifies, by file."""
+    lines = {}
+    for _, new, hunks in changes:
+        if new is None:
+            continue
+        numbers = lines.setdefault(new, set())
+        for _, _, first, count in hunks:
+            numbers.update(range(first, first + count))
+    return {name: numbers for name, numbers in lines.items() if numbers}
+
+
+def follow_line(number, hunks):
+    """Line number after the change of an old line, or None if the change touched it."""
+    shift = 0
+    for first, count, new_first, new_count in hunks:
+        if count and first <= number < first + count:
+            return None
+        # A hunk without old lines inserts after its first line
+        if (count and first + count <= number) or (not count and first < number):
+            shift += new_count - count
+    return number + shift
+
+
+def stale_rows(rows, names=None):
+    """Live rows whose line no longer reads their old text, in the given files or all."""
+    stale = []
+    for row in rows:
+        if row["status"].startswith("removed") or (names is not None and row["file"] not in names):
+            continue
+        path = pathlib.Path(row["file"])
+        lines = path.read_text().splitlines() if path.is_file() else []
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            stale.append(row)
+    return stale
+
+
+def follow(revisions):
+    """Move the rows' lines across a change and rewrite the table, or name the rows it broke."""
+    if not tree_matches(revisions):
+        sys.exit(f"mutants_draw: the RTL of the working tree is not that of {revisions}")
+    moves = {old: (new, hunks) for old, new, hunks in git_diff(revisions) if old is not None}
+    located = {}
+    for row in read_table():
+        if row["status"].startswith("removed") or row["file"] not in moves:
+            continue
+        new, hunks = moves[row["file"]]
+        number = follow_line(int(row["line"]), hunks) if new is not None else None
+        lines = pathlib.Path(new).read_text().splitlines() if new is not None else []
+        if number is None or number > len(lines) or lines[number - 1].strip() != row["old"]:
+            print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} changed or gone")
+            continue
+        if (new, number) != (row["file"], int(row["line"])):
+            located[row["id"]] = (new, str(number))
+            print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} -> {new}:{number}")
+    text = []
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] in located:
+            fields[2], fields[3] = located[fields[0]]
+        text.append("\t".join(fields))
+    TABLE.write_text("\n".join(text) + "\n")
+    for row in stale_rows(read_table()):
+        print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} does not read its old text")
+    print(f"mutants_draw: moved {len(located)} rows across {revisions}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to draw")
@@ -347,6 +483,15 @@ def main():
     parser.add_argument("--lines", action="append", default=[],
                         help="file:first-last,... to offer only those lines of the file, "
                         "for example the lines that a change touched")
+    parser.add_argument("--diff", default="",
+                        help="revision range A..B, or one revision against the working tree, "
+                        "to offer only the RTL lines that it adds or modifies")
+    parser.add_argument("--follow", default="",
+                        help="revision range whose change moves the rows' lines: rewrite their "
+                        "line numbers, name the rows whose line it changed, and draw nothing")
+    parser.add_argument("--constant", action="append", default=[],
+                        help="name=unit to offer the definition of a package constant under "
+                        "the unit, whose test then runs its row")
     parser.add_argument("--retake", action="store_true",
                         help="also offer the lines that rows already name, each with the "
                         "faults that none of its rows has, for example after a new operator")
@@ -357,12 +502,19 @@ def main():
                         "leave it out, added to "
                         + ", ".join(f"{name}={unit}" for name, unit in SHARED.items()))
     arguments = parser.parse_args()
+    if arguments.follow:
+        return follow(arguments.follow)
 
     units = arguments.units.split(",")
     tests = dict(item.split("=", 1) for item in arguments.test)
     for item in arguments.shared:
         name, unit = item.split("=", 1)
         SHARED[pathlib.Path(name).name] = unit
+    for item in arguments.constant:
+        name, unit = item.split("=", 1)
+        if unit not in UNITS:
+            sys.exit(f"mutants_draw: unknown unit {unit} for constant {name}")
+        CONSTANTS[name] = unit
     files = ({str(pathlib.Path(name)) for name in arguments.files.split(",")}
              if arguments.files else None)
     if files and not all(pathlib.Path(name).is_file() for name in files):
@@ -374,7 +526,21 @@ def main():
         for span in ranges.split(","):
             first, _, last = span.partition("-")
             numbers.update(range(int(first), int(last or first) + 1))
+    if arguments.diff:
+        if not tree_matches(arguments.diff):
+            sys.exit(f"mutants_draw: the RTL of the working tree is not that of {arguments.diff}")
+        changed = changed_lines(git_diff(arguments.diff))
+        # Files that the change leaves alone offer nothing, and --lines narrows further
+        files = set(changed) if files is None else files & set(changed)
+        for name, numbers in changed.items():
+            only_lines[name] = only_lines[name] & numbers if name in only_lines else numbers
     rows = read_table()
+    # A row whose line moved would hide its new line from the draw and offer its old one
+    stale = stale_rows(rows, {str(path) for path in pathlib.Path("rtl").glob("tmk_*.sv")
+                              if files is None or str(path) in files})
+    if stale:
+        sys.exit("mutants_draw: rows " + " ".join(row["id"] for row in stale)
+                 + " do not read their old text, run --follow over the change that moved them")
     taken = {}
     for row in rows:
         taken.setdefault((row["file"], row["line"]), set()).add(row["new"])
@@ -398,22 +564,30 @@ def main():
             continue
         verification = verification_lines(lines)
         reads = product_reads(lines, verification)
+        package = any(PACKAGE.match(text) for text in lines)
+        constant = constant_lines(lines) if package else [False] * len(lines)
         for number, text in enumerate(lines, start=1):
             if units_of_lines[number - 1] not in units or verification[number - 1]:
                 continue
             if str(path) in only_lines and number not in only_lines[str(path)]:
                 continue
-            if SKIP.search(text) or DECLARATION.match(text) or not text.strip():
+            if not text.strip():
                 continue
-            # A line that only feeds verification code cannot be seen by a test
-            signals = assigned_signals(lines, number - 1)
-            if signals and not signals & reads:
-                continue
+            # A named constant is offered whole, its localparam line too
+            if not constant[number - 1]:
+                if SKIP.search(text) or DECLARATION.match(text):
+                    continue
+                # A line that only feeds verification code cannot be seen by a test
+                signals = assigned_signals(lines, number - 1)
+                if signals and not signals & reads:
+                    continue
             if faults(str(path), number, text):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 candidates[kind].append(f"{path}:{number}")
                 unit_at[f"{path}:{number}"] = units_of_lines[number - 1]
 
+    print(f"mutants_draw: {len(candidates['control'])} control and "
+          f"{len(candidates['data'])} data lines offered")
     work = pathlib.Path("build/mutants")
     work.mkdir(parents=True, exist_ok=True)
     control_count = {"both": arguments.count // 2, "control": arguments.count,
