@@ -3,7 +3,9 @@
 
 Verification code and the lines that only it reads are never offered, because
 no test of the product can see a fault in them. From a package, only the bodies
-of its functions are offered.
+of its functions are offered, and the constants that --constant names. --diff
+offers only the lines that a revision range adds or modifies, and --follow
+moves the rows' line numbers across such a change before a draw.
 """
 import argparse
 import pathlib
@@ -379,7 +381,7 @@ def git_diff(revisions):
         if line.startswith("diff --git "):
             old, new = line[len("diff --git "):].split(" b/", 1)
             changes.append([old[len("a/"):], new, []])
-        elif line == "new file mode" or line.startswith("new file mode "):
+        elif line.startswith("new file mode "):
             changes[-1][0] = None
         elif line.startswith("deleted file mode "):
             changes[-1][1] = None
@@ -413,7 +415,7 @@ def changed_lines(changes):
 def follow_line(number, hunks):
     """Line number after the change of an old line, or None if the change touched it."""
     shift = 0
-    for first, count, new_first, new_count in hunks:
+    for first, count, _, new_count in hunks:
         if count and first <= number < first + count:
             return None
         # A hunk without old lines inserts after its first line

@@ -62,10 +62,15 @@ run_row() {
 
   # The caller's BUILD reaches this make through MAKEFLAGS, and would put every
   # copy in one build folder, so each copy gets its own on the command line
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD=build "$target" >"$log" 2>&1
+  # The test may carry make variables, for example test-top HARNESS_ONLY=name for one
+  # top-level row, whose log lands in the harness log folder
+  local words
+  read -r -a words <<<"$target"
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD=build "${words[@]}" >"$log" 2>&1
   local code=$?
   local logs=("$log")
   [ -d "$copy/build/logs/test" ] && logs+=("$copy"/build/logs/test/*.log)
+  [ -d "$copy/build/harness/logs" ] && logs+=("$copy"/build/harness/logs/*.log)
   if [ "$code" -eq 0 ]; then
     result=survived
   elif [ "$code" -eq 124 ]; then
