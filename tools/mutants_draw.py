@@ -451,7 +451,11 @@ def follow(revisions):
         number = follow_line(int(row["line"]), hunks) if new is not None else None
         lines = pathlib.Path(new).read_text().splitlines() if new is not None else []
         if number is None or number > len(lines) or lines[number - 1].strip() != row["old"]:
-            print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} changed or gone")
+            # A row that was moved already still reads its text where it is
+            if row not in stale_rows([row]):
+                print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} left in place")
+            else:
+                print(f"mutants_draw: {row['id']} {row['file']}:{row['line']} changed or gone")
             continue
         if (new, number) != (row["file"], int(row["line"])):
             located[row["id"]] = (new, str(number))
