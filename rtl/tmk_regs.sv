@@ -29,17 +29,17 @@ module tmk_regs
     output logic           irq_o
 );
 
-  // Identifier TMK and version 1.1
-  localparam logic [31:0] BlockId = {24'h544D4B, 4'd1, 4'd1};
+  // Identifier TMK and version 1.2
+  localparam logic [31:0] BlockId = {24'h544D4B, 4'd1, 4'd2};
 
-  // Working registers 0x020 to 0x090, then the census points 0x100 to 0x15C
-  localparam int unsigned ConfigMain = 29;
+  // Working registers 0x020 to 0x094, then the census points 0x100 to 0x15C
+  localparam int unsigned ConfigMain = 30;
   localparam int unsigned ConfigCount = ConfigMain + CensusPointCount;
   localparam int unsigned ConfigIndexWidth = $clog2(ConfigCount);
   localparam int unsigned RecordWords = 9;
   localparam int unsigned RecordIndexWidth = $clog2(RecordWords);
   localparam int unsigned CounterCount = 6;
-  localparam int unsigned CheckCount = 12;
+  localparam int unsigned CheckCount = 13;
   localparam int unsigned CauseWidth = 6;
 
   // Working register indices
@@ -63,6 +63,7 @@ module tmk_regs
   localparam int unsigned RegPostCtrl = 26;
   localparam int unsigned RegConfCtrl = 27;
   localparam int unsigned RegSgmCtrl = 28;
+  localparam int unsigned RegSearchOffset = 29;
 
   // Record words
   localparam int unsigned RecSeq = 0;
@@ -137,6 +138,7 @@ module tmk_regs
   localparam word_t PostCtrlMask = 32'h0000_0003;
   localparam word_t ConfCtrlMask = word_t'({ConfGainWidth{1'b1}});
   localparam word_t SgmCtrlMask = 32'h007F_7F01;
+  localparam word_t SearchOffsetMask = word_t'({OffsetWidth{1'b1}});
   localparam word_t CensusPointMask = 32'h0000_0F0F;
 
   // Default census pattern, DY in [11:8] and DX in [3:0], two's complement
@@ -195,6 +197,7 @@ module tmk_regs
       RegPostCtrl: return PostCtrlMask;
       RegConfCtrl: return ConfCtrlMask;
       RegSgmCtrl: return SgmCtrlMask;
+      RegSearchOffset: return SearchOffsetMask;
       default: return PlaneMask;
     endcase
   endfunction
@@ -247,6 +250,7 @@ module tmk_regs
     result.sgm_enable    = config_words[RegSgmCtrl][0];
     result.sgm_p1        = config_words[RegSgmCtrl][8+:SgmPenaltyWidth];
     result.sgm_p2        = config_words[RegSgmCtrl][16+:SgmPenaltyWidth];
+    result.search_offset = config_words[RegSearchOffset][OffsetWidth-1:0];
     return result;
   endfunction
 
@@ -297,7 +301,7 @@ module tmk_regs
   always_comb begin
     config_hit   = 1'b0;
     config_index = '0;
-    if (address[1:0] == 2'b00 && address >= 12'h020 && address <= 12'h090) begin
+    if (address[1:0] == 2'b00 && address >= 12'h020 && address <= 12'h094) begin
       config_hit   = 1'b1;
       config_index = ConfigIndexWidth'(address[7:2] - 6'd8);
     end else if (address[1:0] == 2'b00 && address >= 12'h100 && address <= 12'h15C) begin
@@ -321,10 +325,15 @@ module tmk_regs
 
   // Configuration checks on the working registers
   logic [CheckCount-1:0] check_fail;
+  logic [ OffsetWidth:0] search_end;
 
   function automatic logic offset_ok(logic [3:0] offset);
     return $signed(offset) >= -4'sd3 && $signed(offset) <= 4'sd3;
   endfunction
+
+  // One past the top disparity of the search window, from both 8-bit fields
+  assign search_end = (OffsetWidth + 1)'(config_q[RegSearchOffset][OffsetWidth-1:0])
+      + (OffsetWidth + 1)'(config_q[RegNdisp][DispWidth:0]);
 
   always_comb begin
     word_t width;
@@ -365,6 +374,7 @@ module tmk_regs
         check_fail[11] = 1'b1;
       end
     end
+    check_fail[12] = search_end > (OffsetWidth + 1)'(SearchRange);
   end
 
   // Frame sequencer
@@ -677,6 +687,12 @@ module tmk_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StIdle |-> errors == '0)
   else $error("tmk_regs: AXI error event while no frame runs");
+
+  // Every launched frame has its search window inside the range
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StRun |-> (OffsetWidth + 1)'(shadow_q.search_offset)
+      + (OffsetWidth + 1)'(shadow_q.ndisp) <= (OffsetWidth + 1)'(SearchRange))
+  else $error("tmk_regs: search window of the shadow beyond the range");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StAbort |-> cause_q != '0)
   else $error("tmk_regs: aborting without a cause");

@@ -35,6 +35,7 @@
 #define TMK_POST_CTRL             0x088u
 #define TMK_CONF_CTRL             0x08Cu
 #define TMK_SGM_CTRL              0x090u
+#define TMK_SEARCH_OFFSET         0x094u
 #define TMK_CENSUS_POINT(n)       (0x100u + 4u * (n)) /* n = 0 to 23 */
 
 /* Frame records, r = 0 or 1 */
@@ -95,6 +96,9 @@
 #define TMK_SGM_CTRL_P2_SHIFT     16u
 #define TMK_SGM_CTRL_P2_MASK      (0x7Fu << 16)
 #define TMK_SGM_CTRL_MASK         0x007F7F01u
+#define TMK_SEARCH_OFFSET_SHIFT   0u
+#define TMK_SEARCH_OFFSET_MASK    0xFFu
+#define TMK_SEARCH_RANGE          256u /* OFFSET + NDISP at most this */
 #define TMK_CENSUS_DX_SHIFT       0u
 #define TMK_CENSUS_DX_MASK        0xFu
 #define TMK_CENSUS_DY_SHIFT       8u
@@ -123,6 +127,7 @@
 #define TMK_CFG_ERR_OUT_CONF      (1u << 9)
 #define TMK_CFG_ERR_CENSUS_COUNT  (1u << 10)
 #define TMK_CFG_ERR_CENSUS_POINT  (1u << 11)
+#define TMK_CFG_ERR_SEARCH_OFFSET (1u << 12)
 
 /* ID fields */
 #define TMK_ID_BLOCK_SHIFT        8u
@@ -131,7 +136,7 @@
 #define TMK_ID_MINOR_MASK         0x0Fu
 
 /* Reset values */
-#define TMK_ID_VALUE              0x544D4B11u
+#define TMK_ID_VALUE              0x544D4B12u
 #define TMK_STATUS_RESET          0x00000008u
 #define TMK_FRAME_WIDTH_RESET     1280u
 #define TMK_FRAME_HEIGHT_RESET    800u
@@ -154,6 +159,7 @@
 #define TMK_POST_CTRL_RESET       0x3u
 #define TMK_CONF_CTRL_RESET       0x0u
 #define TMK_SGM_CTRL_RESET        0x00020000u
+#define TMK_SEARCH_OFFSET_RESET   0x0u
 #define TMK_CENSUS_POINT0_RESET   0x0D0Eu /* (-2, -3) */
 #define TMK_CENSUS_POINT1_RESET   0x0D02u /* (2, -3) */
 #define TMK_CENSUS_POINT2_RESET   0x000Du /* (-3, 0) */

@@ -244,6 +244,7 @@ module tb_regs;
     map.push_back('{12'h088, 32'h0000_0003, 32'h0000_0003});
     map.push_back('{12'h08C, 32'd0, 32'h0000_0007});
     map.push_back('{12'h090, 32'h0002_0000, 32'h007F_7F01});
+    map.push_back('{12'h094, 32'd0, 32'h0000_00FF});
     map.push_back('{12'h100, 32'h0000_0D0E, 32'h0000_0F0F});
     map.push_back('{12'h104, 32'h0000_0D02, 32'h0000_0F0F});
     map.push_back('{12'h108, 32'h0000_000D, 32'h0000_0F0F});
@@ -266,7 +267,7 @@ module tb_regs;
     logic [31:0] data;
     logic [11:0] unmapped[$] = '{
         12'h01C,
-        12'h094,
+        12'h098,
         12'h0FC,
         12'h160,
         12'h1FC,
@@ -281,7 +282,7 @@ module tb_regs;
         12'h103
     };
 
-    check_reg(12'h000, 32'h544D_4B11);
+    check_reg(12'h000, 32'h544D_4B12);
     check_reg(12'h004, 32'h0);
     check_reg(12'h008, 32'h8);
     check_reg(12'h00C, 32'h0);
@@ -294,6 +295,7 @@ module tb_regs;
     expect_equal("shadow mode after reset", 32'(cfg.sgm_enable), 0);
     expect_equal("shadow P1 after reset", 32'(cfg.sgm_p1), 0);
     expect_equal("shadow P2 after reset", 32'(cfg.sgm_p2), 2);
+    expect_equal("shadow search offset after reset", 32'(cfg.search_offset), 0);
     for (int word = 0; word < 9; word++) begin
       check_reg(12'(12'h200 + 4 * word), 32'h0);
       check_reg(12'(12'h240 + 4 * word), 32'h0);
@@ -322,7 +324,7 @@ module tb_regs;
     write_reg(12'h008, 32'hFFFF_FFFF);
     write_reg(12'h018, 32'h1234);
     write_reg(12'h204, 32'hFFFF_FFFF);
-    check_reg(12'h000, 32'h544D_4B11);
+    check_reg(12'h000, 32'h544D_4B12);
     check_reg(12'h008, 32'h8);
     check_reg(12'h018, 32'h0);
     check_reg(12'h204, 32'h0);
@@ -378,6 +380,7 @@ module tb_regs;
     write_reg(12'h088, 32'h2);
     write_reg(12'h08C, 32'h5);
     write_reg(12'h090, 32'hFFB5_9401);
+    write_reg(12'h094, 32'hFFFF_A5C0);
     write_reg(12'h100, 32'h0000_0303);
     write_reg(12'h104, 32'h0000_0D0D);
     write_reg(12'h108, 32'h0000_0F01);
@@ -424,6 +427,7 @@ module tb_regs;
     expected.sgm_enable = 1'b1;
     expected.sgm_p1 = 7'd20;
     expected.sgm_p2 = 7'd53;
+    expected.search_offset = 8'd192;
 
     write_reg(12'h010, 32'h1);
     write_reg(12'h004, 32'h1);
@@ -435,6 +439,8 @@ module tb_regs;
 
     // A working register write does not reach the running frame
     write_reg(12'h028, 32'd32);
+    write_reg(12'h094, 32'h0000_0011);
+    check_reg(12'h094, 32'h0000_0011);
     expect_equal("shadow after a working write", 32'(cfg == expected), 1);
 
     // Counter events, some in one cycle
@@ -508,9 +514,11 @@ module tb_regs;
     write_reg(12'h090, 32'h0005_0301);
     write_reg(12'h004, 32'h1);
     check_reg(12'h008, 32'h5);
+    write_reg(12'h094, 32'h0000_00C0);
     write_reg(12'h004, 32'h1);
     check_reg(12'h00C, 32'h4);
     expect_equal("shadow ndisp of frame 1", 32'(cfg.ndisp), 128);
+    expect_equal("shadow search offset of frame 1", 32'(cfg.search_offset), 0);
     expect_equal("shadow mode of frame 1", 32'(cfg.sgm_enable), 0);
     expect_equal("shadow P1 of frame 1", 32'(cfg.sgm_p1), 0);
     expect_equal("shadow P2 of frame 1", 32'(cfg.sgm_p2), 2);
@@ -523,6 +531,7 @@ module tb_regs;
     expect_equal("shadow mode of frame 2", 32'(cfg.sgm_enable), 1);
     expect_equal("shadow P1 of frame 2", 32'(cfg.sgm_p1), 3);
     expect_equal("shadow P2 of frame 2", 32'(cfg.sgm_p2), 5);
+    expect_equal("shadow search offset of frame 2", 32'(cfg.search_offset), 192);
     check_reg(12'h018, 32'h3);
     check_record(1, 1, 0, 0);
     check_reg(12'h014, 32'h2);
@@ -556,8 +565,10 @@ module tb_regs;
     check_record(1, 3, 0, 0);
     check_reg(12'h00C, 32'h5);
     ack_all();
+    expect_equal("shadow search offset of frame 3", 32'(cfg.search_offset), 192);
     write_reg(12'h028, 32'd128);
     write_reg(12'h090, 32'h0002_0000);
+    write_reg(12'h094, 32'h0);
   endtask
 
   // AXI errors, software abort and the cases where requests meet
@@ -830,6 +841,23 @@ module tb_regs;
     config_case("census point 6 used", 12'h118, 32'h0000_0004, 32'h800, 12'h068, 7);
     config_case("width and count", 12'h020, 0, 32'h401, 12'h068, 0);
     config_case("small legal frame", 12'h020, 16, 32'h000, 12'h04C, 64);
+
+    // Search window: OFFSET + NDISP of the programmed values at most 256
+    config_case("offset 128 ndisp 128", 12'h094, 128, 32'h0000);
+    config_case("offset 129 ndisp 128", 12'h094, 129, 32'h1000);
+    config_case("offset 1 ndisp 128", 12'h094, 1, 32'h0000);
+    config_case("offset 255 ndisp 128", 12'h094, 255, 32'h1000);
+    config_case("offset 240 ndisp 16", 12'h094, 240, 32'h0000, 12'h028, 16);
+    config_case("offset 241 ndisp 16", 12'h094, 241, 32'h1000, 12'h028, 16);
+    config_case("offset 255 ndisp 16", 12'h094, 255, 32'h1000, 12'h028, 16);
+    config_case("offset 160 ndisp 64", 12'h094, 160, 32'h0000, 12'h028, 64);
+    config_case("offset 193 ndisp 64", 12'h094, 193, 32'h1000, 12'h028, 64);
+    config_case("offset 200 ndisp 144", 12'h094, 200, 32'h1004, 12'h028, 144);
+    config_case("offset 1 ndisp 255", 12'h094, 1, 32'h0004, 12'h028, 255);
+    config_case("offset 2 ndisp 255", 12'h094, 2, 32'h1004, 12'h028, 255);
+    config_case("offset 255 ndisp 0", 12'h094, 255, 32'h0004, 12'h028, 0);
+    config_case("offset 250 width 0", 12'h094, 250, 32'h1001, 12'h020, 0);
+    config_case("offset 129 count 25", 12'h094, 129, 32'h1400, 12'h068, 25);
   endtask
 
   // Reset in the middle of a frame, then an access in the first cycle after it
@@ -840,9 +868,11 @@ module tb_regs;
     tmk_count_t         counts;
 
     write_reg(12'h010, 32'h7);
+    write_reg(12'h094, 32'h0000_0033);
     pulses = start_pulses;
     write_reg(12'h004, 32'h1);
     expect_start("frame before reset", pulses);
+    expect_equal("shadow search offset before reset", 32'(cfg.search_offset), 32'h33);
     write_reg(12'h004, 32'h1);
     write_reg(12'h004, 32'h1);
     rd_idle = 1'b0;
@@ -897,6 +927,7 @@ module tb_regs;
       check_reg(map[index].address, map[index].value);
     end
     expect_equal("start pulses after reset", start_pulses, pulses + 1);
+    expect_equal("shadow search offset after reset", 32'(cfg.search_offset), 0);
 
     // A correct frame after the reset, counters from zero
     pulses = start_pulses;
@@ -911,7 +942,7 @@ module tb_regs;
 
     // Reset during an access phase: the read completes after the reset
     fork
-      check_reg(12'h000, 32'h544D_4B11);
+      check_reg(12'h000, 32'h544D_4B12);
       begin
         @(posedge clk);
         @(posedge clk);
