@@ -22,9 +22,10 @@ REFACTOR_HEAD_tmk_top := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_sel := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_tcache := $(RELEASE_1_0)
 
-# Units of the working tree with the SGM fields at 0 (ASW mode) against release
-# 1.0. Each <unit>_asw.eqy reads the unit through formal/refactor/<unit>_asw.sv,
-# which takes the frame configuration of 1.0 and holds the SGM fields at 0.
+# Units of the working tree with the SGM fields and the search offset at 0 (ASW
+# mode, no offset) against release 1.0. Each <unit>_asw.eqy reads the unit
+# through formal/refactor/<unit>_asw.sv, which takes the frame configuration of
+# 1.0 and holds the fields added after it at 0.
 ASW_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_tcache
 ASW_RUNS_tmk_tcache := tmk_tcache_asw tmk_tcache_right_asw
 
@@ -65,4 +66,4 @@ $(addprefix formal-asw-,$(ASW_UNITS)): formal-asw-%:
 	@rm -rf $(REFACTOR_DIR)/asw_$* && mkdir -p $(REFACTOR_DIR)/asw_$*/gold
 	git archive $(RELEASE_1_0) rtl | tar -x -C $(REFACTOR_DIR)/asw_$*/gold
 	$(call refactor_eqy,$@,$(REFACTOR_DIR)/asw_$*,.,$(or $(ASW_RUNS_$*),$*_asw))
-	@echo "formal-asw-$*: $* of $(refactor_tree) with the SGM fields at 0 proved equivalent to its version at $(RELEASE_1_0)"
+	@echo "formal-asw-$*: $* of $(refactor_tree) with the SGM fields and the search offset at 0 proved equivalent to its version at $(RELEASE_1_0)"

@@ -2,25 +2,29 @@
 package tmk_asw_pkg;
   import tmk_pkg::*;
 
-  // The SGM fields close tmk_frame_cfg_t, so the fields of 1.0 are its upper bits
+  // The SGM fields and then the search offset close tmk_frame_cfg_t, so the
+  // fields of 1.0 are its upper bits
   localparam int unsigned SgmFieldsWidth = 1 + 2 * SgmPenaltyWidth;
-  localparam int unsigned ReleaseCfgWidth = $bits(tmk_frame_cfg_t) - SgmFieldsWidth;
+  localparam int unsigned LaterFieldsWidth = SgmFieldsWidth + OffsetWidth;
+  localparam int unsigned ReleaseCfgWidth = $bits(tmk_frame_cfg_t) - LaterFieldsWidth;
 
   // A field added anywhere else would shift the fields of 1.0
-  localparam tmk_frame_cfg_t SgmFields = '{
+  localparam tmk_frame_cfg_t LaterFields = '{
       sgm_enable: 1'b1,
       sgm_p1: '1,
       sgm_p2: '1,
+      search_offset: '1,
       default: '0
   };
-  localparam bit SgmFieldsLast = SgmFields == tmk_frame_cfg_t'({SgmFieldsWidth{1'b1}});
+  localparam bit LaterFieldsLast = LaterFields == tmk_frame_cfg_t'({LaterFieldsWidth{1'b1}});
 
   function automatic tmk_frame_cfg_t asw_cfg(logic [ReleaseCfgWidth-1:0] release_cfg);
     tmk_frame_cfg_t cfg;
-    cfg            = tmk_frame_cfg_t'({release_cfg, SgmFieldsWidth'(0)});
-    cfg.sgm_enable = 1'b0;
-    cfg.sgm_p1     = '0;
-    cfg.sgm_p2     = '0;
+    cfg               = tmk_frame_cfg_t'({release_cfg, LaterFieldsWidth'(0)});
+    cfg.sgm_enable    = 1'b0;
+    cfg.sgm_p1        = '0;
+    cfg.sgm_p2        = '0;
+    cfg.search_offset = '0;
     return cfg;
   endfunction
 

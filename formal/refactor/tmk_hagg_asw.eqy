@@ -2,9 +2,9 @@
 # (gold, @GOLD@/rtl), on every output and every lane input in every cycle from
 # reset. The gate is read through tmk_hagg_asw, which takes the frame
 # configuration of 1.0 at cfg_i and gives tmk_hagg the same fields with
-# sgm_enable, sgm_p1 and sgm_p2 at 0. The wrapper is renamed tmk_hagg, so that
-# eqy pairs it with the gold top, and everything below it is named under
-# u_hagg.
+# sgm_enable, sgm_p1, sgm_p2 and search_offset at 0. The wrapper is renamed
+# tmk_hagg, so that eqy pairs it with the gold top, and everything below it is
+# named under u_hagg.
 #
 # The seventeen tmk_hagg_lane instances are black boxes in both designs, as in
 # tmk_hagg.eqy. The lane file did not change after 1.0, so each lane is a cut

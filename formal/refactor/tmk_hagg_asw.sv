@@ -18,11 +18,11 @@ module tmk_hagg_asw
     input  logic                              group_ready_i
 );
 
-  if (!SgmFieldsLast) begin : gen_layout_check
-    $error("tmk_hagg_asw: the SGM fields are not the last of tmk_frame_cfg_t");
+  if (!LaterFieldsLast) begin : gen_layout_check
+    $error("tmk_hagg_asw: the fields after 1.0 are not the last of tmk_frame_cfg_t");
   end
 
-  // SGM fields at 0
+  // SGM fields and search offset at 0
   tmk_frame_cfg_t cfg;
   assign cfg = asw_cfg(cfg_i);
 

@@ -1,10 +1,10 @@
-# tmk_sel of this tree with the SGM fields at 0 (gate) against tmk_sel of
-# release 1.0 (gold, @GOLD@/rtl), at the shipping configuration. The file of
-# tmk_sel did not change after 1.0 and reads no SGM field, but the package
-# widened tmk_frame_cfg_t, so the gate is read through tmk_sel_asw, which takes
-# the frame configuration of 1.0 at cfg_i. The wrapper is renamed tmk_sel, so
-# that eqy pairs it with the gold top, and everything below it is named under
-# u_sel.
+# tmk_sel of this tree with the SGM fields and the search offset at 0 (gate)
+# against tmk_sel of release 1.0 (gold, @GOLD@/rtl), at the shipping
+# configuration. The file of tmk_sel did not change after 1.0 and reads no SGM
+# field, but the package widened tmk_frame_cfg_t, so the gate is read through
+# tmk_sel_asw, which takes the frame configuration of 1.0 at cfg_i. The
+# wrapper is renamed tmk_sel, so that eqy pairs it with the gold top, and
+# everything below it is named under u_sel.
 #
 # tmk_sel_tree, tmk_sel_finish, tmk_sel_norm and tmk_sel_ring are black boxes
 # in both designs, as in tmk_sel.eqy, and their inputs are proved equal. Both

@@ -1,12 +1,12 @@
-# tmk_tcache of this tree with the SGM fields at 0 (gate) against tmk_tcache of
-# release 1.0 (gold, @GOLD@/rtl), with the parameters of the left cache in the
-# shipping configuration. tmk_tcache_right_asw.eqy repeats the proof for the
-# right cache. No file of the cache changed after 1.0, but the package widened
-# tmk_frame_cfg_t, so the gate is read through tmk_tcache_asw, which takes the
-# frame configuration of 1.0 at cfg_i. The wrapper is renamed tmk_tcache, so
-# that eqy pairs it with the gold top, and everything below it is named under
-# u_tcache. Both designs are read with SYNTHESIS defined, so the assertions are
-# left out.
+# tmk_tcache of this tree with the SGM fields and the search offset at 0
+# (gate) against tmk_tcache of release 1.0 (gold, @GOLD@/rtl), with the
+# parameters of the left cache in the shipping configuration.
+# tmk_tcache_right_asw.eqy repeats the proof for the right cache. No file of
+# the cache changed after 1.0, but the package widened tmk_frame_cfg_t, so the
+# gate is read through tmk_tcache_asw, which takes the frame configuration of
+# 1.0 at cfg_i. The wrapper is renamed tmk_tcache, so that eqy pairs it with
+# the gold top, and everything below it is named under u_tcache. Both designs
+# are read with SYNTHESIS defined, so the assertions are left out.
 #
 # tmk_tcache_tag and tmk_tcache_data are black boxes in both designs, as in
 # tmk_tcache.eqy, and the RAM wrappers go with tmk_tcache_data. read_slang

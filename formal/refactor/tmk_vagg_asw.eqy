@@ -1,9 +1,9 @@
 # tmk_vagg of this tree in ASW mode (gate) against tmk_vagg of release 1.0
 # (gold, @GOLD@/rtl), at the shipping configuration. The gate is read through
 # tmk_vagg_asw, which takes the frame configuration of 1.0 at cfg_i and gives
-# tmk_vagg the same fields with sgm_enable, sgm_p1 and sgm_p2 at 0. The
-# wrapper is renamed tmk_vagg, so that eqy pairs it with the gold top, and
-# everything below it is named under u_vagg.
+# tmk_vagg the same fields with sgm_enable, sgm_p1, sgm_p2 and search_offset
+# at 0. The wrapper is renamed tmk_vagg, so that eqy pairs it with the gold
+# top, and everything below it is named under u_vagg.
 #
 # tmk_vagg_lane is a black box in both designs, as in tmk_vagg.eqy. Its file
 # did not change after 1.0, so each lane is a cut point whose inputs are proved
