@@ -6,6 +6,9 @@
 // row, so entries of the neighbouring row, phantoms and the empty entries at
 // the frame start weigh 0. The window follows the column handshake of
 // tmk_cwgt_vweight and keeps its stages in step with that part's stages.
+// The right invalid flag of output x is that of right pixel x - o, which
+// tmk_sel pairs with it, so the flags pass through a delay of o output steps
+// and output x < o carries none.
 module tmk_cwgt_hweight
   import tmk_pkg::*;
 #(
@@ -13,7 +16,7 @@ module tmk_cwgt_hweight
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
-    // Only the weight shift and table are used here
+    // Only the weight shift and table and the search offset are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tmk_frame_cfg_t    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +30,8 @@ module tmk_cwgt_hweight
 
   localparam int unsigned Size = WindowSize;
   localparam int unsigned Half = HalfWindowSize;
+  localparam int unsigned DelayDepth = SearchRange;
+  localparam int unsigned DelayIndexWidth = $clog2(DelayDepth);
 
   typedef struct packed {
     tmk_colour_t colour;
@@ -56,8 +61,18 @@ module tmk_cwgt_hweight
   // Stage 3: side information
   tmk_hside_t                  side_q;
 
-  logic                        enable;
-  logic                        accept;
+  // Right flag delay, indexed by the output step of the centre entry
+  typedef logic [DelayIndexWidth-1:0] delay_index_t;
+
+  delay_index_t                  centre_step_q;
+  logic         [DelayDepth-1:0] right_flag_q;
+  delay_index_t                  delay_index;
+  logic                          delay_bypass;
+  logic                          partner_inside;
+  logic                          centre_inv_right;
+
+  logic                          enable;
+  logic                          accept;
 
   assign enable = col_ready_i;
   assign accept = col_valid_i && enable;
@@ -92,6 +107,37 @@ module tmk_cwgt_hweight
     end
   end
 
+  // Output step of the centre entry, which moves on as the entry leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centre_step_q <= '0;
+    end else if (frame_start_i || frame_abort_i) begin
+      centre_step_q <= '0;
+    end else if (accept && entry_valid_q[Half]) begin
+      centre_step_q <= centre_step_q + 1'b1;
+    end
+  end
+
+  // A flag is read o steps after its write, and only by an output of its own
+  // row (x >= o), so an entry left from an earlier row or frame is never used
+  always_ff @(posedge clk_i) begin
+    if (enable && entry_valid_q[Half]) begin
+      right_flag_q[centre_step_q] <= entry_q[Half].inv_right;
+    end
+  end
+
+  assign delay_index = centre_step_q - delay_index_t'(cfg_i.search_offset);
+  assign delay_bypass = cfg_i.search_offset == '0;
+  assign partner_inside = entry_q[Half].x >= coord_t'(cfg_i.search_offset);
+
+  always_comb begin
+    if (delay_bypass) begin
+      centre_inv_right = entry_q[Half].inv_right;
+    end else begin
+      centre_inv_right = partner_inside && right_flag_q[delay_index];
+    end
+  end
+
   // Stage 2
   always_ff @(posedge clk_i) begin
     if (enable) begin
@@ -105,7 +151,7 @@ module tmk_cwgt_hweight
       out_x_q         <= entry_valid_q[Half] ? entry_q[Half].x : '0;
       out_y_q         <= entry_valid_q[Half] ? entry_q[Half].y : '0;
       out_inv_left_q  <= entry_valid_q[Half] && entry_q[Half].inv_left;
-      out_inv_right_q <= entry_valid_q[Half] && entry_q[Half].inv_right;
+      out_inv_right_q <= entry_valid_q[Half] && centre_inv_right;
     end
   end
 
@@ -132,6 +178,8 @@ module tmk_cwgt_hweight
   initial begin
     assert (Cfg.Window == WindowSize)
     else $fatal(1, "tmk_cwgt_hweight: window differs from the package");
+    assert (2 ** OffsetWidth <= DelayDepth)
+    else $fatal(1, "tmk_cwgt_hweight: right flag delay shorter than the largest offset");
   end
 
   // Colour distance sums stay within three full-scale differences
@@ -151,6 +199,77 @@ module tmk_cwgt_hweight
   else $error("tmk_cwgt_hweight: gap in the window");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !col_ready_i |=> $stable(side_o))
   else $error("tmk_cwgt_hweight: side information changed while stalled");
+
+  // Right flag delay. A shadow of every entry records the pixel and the frame
+  // that wrote it, and the step count is checked against the pixel position.
+  int unsigned frame_count_q;
+  int unsigned centre_pixel_q;
+  coord_t      flag_x_q       [DelayDepth];
+  coord_t      flag_y_q       [DelayDepth];
+  int unsigned flag_frame_q   [DelayDepth];
+  logic        output_formed;
+  int unsigned centre_pixel;
+
+  assign output_formed = enable && entry_valid_q[Half] && !frame_start_i && !frame_abort_i;
+  assign centre_pixel  = int'(entry_q[Half].y) * int'(cfg_i.width) + int'(entry_q[Half].x);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_count_q  <= 0;
+      centre_pixel_q <= 0;
+    end else if (frame_start_i || frame_abort_i) begin
+      frame_count_q  <= frame_count_q + 1;
+      centre_pixel_q <= 0;
+    end else if (accept && entry_valid_q[Half]) begin
+      centre_pixel_q <= centre_pixel_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (output_formed) begin
+      flag_x_q[centre_step_q]     <= entry_q[Half].x;
+      flag_y_q[centre_step_q]     <= entry_q[Half].y;
+      flag_frame_q[centre_step_q] <= frame_count_q;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_formed |-> centre_pixel == centre_pixel_q &&
+                   centre_step_q == delay_index_t'(centre_pixel_q) &&
+                   !entry_q[Half].phantom && entry_q[Half].x < cfg_i.width)
+  else
+    $error(
+        "tmk_cwgt_hweight: step count %0d off the centre pixel (%0d, %0d)",
+        centre_pixel_q,
+        entry_q[Half].x,
+        entry_q[Half].y
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_formed |-> (OffsetWidth + 1)'(cfg_i.search_offset)
+                   + (OffsetWidth + 1)'(cfg_i.ndisp) <= (OffsetWidth + 1)'(SearchRange))
+  else $error("tmk_cwgt_hweight: search window beyond the range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_formed && delay_bypass |->
+                   centre_inv_right == entry_q[Half].inv_right)
+  else $error("tmk_cwgt_hweight: right flag delayed without an offset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_formed && !delay_bypass && partner_inside |->
+                   flag_frame_q[delay_index] == frame_count_q &&
+                   flag_y_q[delay_index] == entry_q[Half].y &&
+                   flag_x_q[delay_index] == entry_q[Half].x - coord_t'(cfg_i.search_offset))
+  else
+    $error(
+        "tmk_cwgt_hweight: right flag of output (%0d, %0d) from another pixel",
+        entry_q[Half].x,
+        entry_q[Half].y
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   output_formed && !partner_inside |-> !centre_inv_right)
+  else $error("tmk_cwgt_hweight: right flag on an output without a partner");
 `endif
 
 endmodule

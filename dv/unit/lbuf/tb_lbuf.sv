@@ -119,6 +119,7 @@ module tb_lbuf;
   int point_dy[CensusPointCount];
   int weight_shift;
   int weight_table[WeightTableSize];
+  int search_offset;
   tmk_rect_px_t image[MaxHeight][MaxWidth];
   code_t census_left[MaxHeight][MaxWidth];
   code_t census_right[MaxHeight][MaxWidth];
@@ -196,7 +197,9 @@ module tb_lbuf;
         packet.side.out_x = coord_t'(out_x);
         packet.side.out_y = coord_t'(out_y);
         packet.side.inv_left = image[out_y][out_x].inv_left;
-        packet.side.inv_right = image[out_y][out_x].inv_right;
+        // tmk_sel pairs output x with right pixel x - o, which has no flag left of column 0
+        packet.side.inv_right = (out_x >= search_offset) ?
+            image[out_y][out_x-search_offset].inv_right : 1'b0;
         for (int i = 0; i < WindowSize; i++) begin
           int column = out_x - Half + i;
           if (column >= 0 && column < width) begin
@@ -297,6 +300,7 @@ module tb_lbuf;
     for (int k = 0; k < WeightTableSize; k++) begin
       config_value.weight_table[k] = wcode_t'(weight_table[k]);
     end
+    config_value.search_offset = OffsetWidth'(search_offset);
     return config_value;
   endfunction
 
@@ -820,9 +824,13 @@ module tb_lbuf;
   longint         frame_start_cycle;
 
   task automatic prepare_frame(int frame_width, int frame_height, int ndisp, int input_rate,
-                               int output_rate, int noise, bit default_census);
-    width  = frame_width;
+                               int output_rate, int noise, bit default_census, int offset = 0);
+    if (offset < 0 || offset + ndisp > int'(SearchRange)) begin
+      $fatal(1, "tb_lbuf: offset %0d with ndisp %0d is not a legal window", offset, ndisp);
+    end
+    width = frame_width;
     height = frame_height;
+    search_offset = offset;
     choose_census(default_census);
     build_image(noise);
     build_expected();
@@ -877,8 +885,9 @@ module tb_lbuf;
              census_expected.size(), word_expected.size(), agg_expected.size());
     end
     $display(
-        "tb_lbuf: %-16s %0dx%0d ndisp %3d N %2d shift %0d: %0d packets, %0d cycles, %0.2f cycles per packet",
-        name, width, height, ndisp, census_count, weight_shift, received, cycle - frame_start_cycle,
+        "tb_lbuf: %-16s %0dx%0d ndisp %3d offset %3d N %2d shift %0d: %0d packets, %0d cycles, %0.2f cycles per packet",
+        name, width, height, ndisp, search_offset, census_count, weight_shift, received,
+        cycle - frame_start_cycle,
         real'(last_packet_cycle - first_packet_cycle) / real'(total - 1));
 
     // Without stalls on either side a step takes at most one pixel period
@@ -905,8 +914,9 @@ module tb_lbuf;
   // One frame: configure, start, feed and check every packet
   task automatic run_frame(string name, int frame_width, int frame_height, int ndisp,
                            int input_rate, int output_rate, int noise, bit default_census,
-                           int abort_after);
-    prepare_frame(frame_width, frame_height, ndisp, input_rate, output_rate, noise, default_census);
+                           int abort_after, int offset = 0);
+    prepare_frame(frame_width, frame_height, ndisp, input_rate, output_rate, noise, default_census,
+                  offset);
     @(posedge clk);
     launch_frame();
 
@@ -934,8 +944,9 @@ module tb_lbuf;
       end
       clear_expected();
       repeat (20) @(posedge clk);
-      $display("tb_lbuf: %-16s %0dx%0d ndisp %0d %s after %0d packets", name, width, height, ndisp,
-               choose(abort_after > 0, "aborted", "reset"), stop_after);
+      $display("tb_lbuf: %-16s %0dx%0d ndisp %0d offset %0d %s after %0d packets", name, width,
+               height, ndisp, search_offset, choose(abort_after > 0, "aborted", "reset"),
+               stop_after);
       return;
     end
     finish_frame(name);
@@ -969,6 +980,15 @@ module tb_lbuf;
   localparam int StateEmpty = 3;
 
   int stop_states[2][2][4];
+
+  // Search offsets of the stopped frames and the frames after them, which
+  // walk through 0 to a few columns past the frame width
+  int stop_offset_draw = 0;
+
+  function automatic int stop_offset(int frame_width);
+    stop_offset_draw++;
+    return (stop_offset_draw * 7) % (frame_width + 8);
+  endfunction
 
   // Stopped frames are 32x16. The census stops are the first pad of row 4,
   // the last pad of row 9, the first and last columns of row 6 and the last
@@ -1037,7 +1057,7 @@ module tb_lbuf;
     longint stop_end;
     gate_rate = 100;
     aim_ends  = 1'b0;
-    prepare_frame(StopWidth, StopHeight, ndisp, 80, 80, 16, 1'b0);
+    prepare_frame(StopWidth, StopHeight, ndisp, 80, 80, 16, 1'b0, stop_offset(StopWidth));
     where = on_agg ? agg_where(target) : census_where(target);
     @(posedge clk);
     launch_frame();
@@ -1095,7 +1115,7 @@ module tb_lbuf;
     open_gates = 1'b0;
 
     // Next frame, with the first pixel offered as early as it can be
-    prepare_frame(next_width, next_height, ndisp, 100, 90, 24, 1'b0);
+    prepare_frame(next_width, next_height, ndisp, 100, 90, 24, 1'b0, stop_offset(next_width + 1));
     repeat (stop_cycles) @(posedge clk);
     if (use_reset) begin
       rst_n <= 1'b1;
@@ -1133,6 +1153,7 @@ module tb_lbuf;
     errors = 0;
     cycle = 0;
     cfg = '0;
+    search_offset = 0;
     width = 16;
     height = 16;
     px_rate = 100;
@@ -1180,6 +1201,36 @@ module tb_lbuf;
     run_frame("max_width", 1280, 20, 16, 90, 90, 8, 1'b0, 0);
     idle(50);
 
+    // Search offsets: the right flags of output x come from column x - o.
+    // Frames run back to back with a change of offset, at the ends of the
+    // legal range and with no output of a partner (W <= o).
+    run_frame("offset_1", 32, 16, 128, 80, 80, 16, 1'b0, 0, 1);
+    run_frame("offset_2", 48, 16, 64, 70, 90, 16, 1'b0, 0, 2);
+    run_frame("offset_0_after", 32, 16, 128, 90, 90, 16, 1'b0, 0, 0);
+    idle(20);
+    run_frame("offset_17", 32, 32, 128, 90, 60, 16, 1'b0, 0, 17);
+    run_frame("offset_15", 16, 48, 32, 60, 90, 16, 1'b0, 0, 15);
+    idle(20);
+    run_frame("offset_127", 160, 16, 128, 80, 80, 16, 1'b0, 0, 127);
+    run_frame("offset_128", 160, 16, 128, 80, 80, 16, 1'b0, 0, 128);
+    idle(20);
+    run_frame("offset_160", 256, 16, 64, 90, 90, 16, 1'b0, 0, 160);
+    idle(20);
+    run_frame("offset_240", 272, 16, 16, 90, 90, 16, 1'b0, 0, 240);
+    run_frame("offset_no_partner", 32, 16, 64, 90, 90, 16, 1'b0, 0, 64);
+    run_frame("offset_at_width", 48, 16, 16, 90, 90, 16, 1'b0, 0, 48);
+    idle(20);
+    run_frame("offset_full_rate", 64, 16, 128, 100, 100, 10, 1'b0, 0, 100);
+    idle(20);
+    run_frame("offset_max_width", 1280, 16, 16, 90, 90, 8, 1'b0, 0, 240);
+    idle(20);
+    run_frame("offset_abort", 64, 32, 32, 70, 70, 16, 1'b0, 300, 100);
+    run_frame("after_off_abort", 64, 32, 32, 70, 70, 16, 1'b0, 0, 33);
+    idle(20);
+    run_frame("offset_reset", 48, 32, 16, 80, 80, 16, 1'b0, -500, 200);
+    run_frame("after_off_reset", 48, 32, 64, 80, 80, 16, 1'b0, 0, 5);
+    idle(50);
+
     // Stalls between the units at random, then aimed at row ends, census pad
     // steps and aggregation phantom steps
     gate_rate = 70;
@@ -1193,6 +1244,8 @@ module tb_lbuf;
     run_frame("ends_tall_32", 16, 32, 32, 90, 90, 16, 1'b0, 0);
     idle(20);
     run_frame("ends_wide_128", 96, 16, 128, 100, 100, 16, 1'b0, 0);
+    idle(20);
+    run_frame("ends_offset_37", 48, 16, 64, 100, 100, 16, 1'b0, 0, 37);
     idle(20);
     aim_ends  = 1'b0;
     gate_rate = 100;
