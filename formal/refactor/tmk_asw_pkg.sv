@@ -28,4 +28,46 @@ package tmk_asw_pkg;
     return cfg;
   endfunction
 
+  // Selection results of 1.0, whose whole disparities are one bit narrower
+  typedef struct packed {
+    logic [OutDispWidth-1:0] disp;
+    logic [DispWidth-1:0]    d1;
+    logic [ConfWidth-1:0]    conf;
+    logic                    invalid;
+    coord_t                  x;
+    coord_t                  y;
+    logic                    frame_last;
+  } tmk_release_left_res_t;
+
+  typedef struct packed {
+    logic [DispWidth-1:0] disp;
+    logic                 inv_right;
+    coord_t               x;
+    coord_t               y;
+    logic                 frame_last;
+  } tmk_release_right_res_t;
+
+  // Without an offset every whole disparity is below MaxDisp, so its top bit is dropped
+  function automatic tmk_release_left_res_t release_left(tmk_left_res_t result);
+    tmk_release_left_res_t narrow;
+    narrow.disp       = result.disp;
+    narrow.d1         = result.d1[DispWidth-1:0];
+    narrow.conf       = result.conf;
+    narrow.invalid    = result.invalid;
+    narrow.x          = result.x;
+    narrow.y          = result.y;
+    narrow.frame_last = result.frame_last;
+    return narrow;
+  endfunction
+
+  function automatic tmk_release_right_res_t release_right(tmk_right_res_t result);
+    tmk_release_right_res_t narrow;
+    narrow.disp       = result.disp[DispWidth-1:0];
+    narrow.inv_right  = result.inv_right;
+    narrow.x          = result.x;
+    narrow.y          = result.y;
+    narrow.frame_last = result.frame_last;
+    return narrow;
+  endfunction
+
 endpackage

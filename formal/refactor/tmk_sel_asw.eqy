@@ -4,7 +4,10 @@
 # field, but the package widened tmk_frame_cfg_t, so the gate is read through
 # tmk_sel_asw, which takes the frame configuration of 1.0 at cfg_i. The
 # wrapper is renamed tmk_sel, so that eqy pairs it with the gold top, and
-# everything below it is named under u_sel.
+# everything below it is named under u_sel. The whole disparities of the
+# results (d1 and the right disparity) gained a top bit for the search offset,
+# so the wrapper gives them in the layout of 1.0 with that bit dropped. The
+# proof therefore does not show that the bit is 0, which simulation checks.
 #
 # tmk_sel_tree, tmk_sel_finish, tmk_sel_norm and tmk_sel_ring are black boxes
 # in both designs, as in tmk_sel.eqy, and their inputs are proved equal. Both

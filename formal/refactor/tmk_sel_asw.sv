@@ -5,20 +5,20 @@ module tmk_sel_asw
 #(
     parameter tmk_cfg_t Cfg = TmkDefaultCfg
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic           [ReleaseCfgWidth-1:0] cfg_i,
-    input  logic                                 frame_start_i,
-    input  logic                                 frame_abort_i,
-    input  tmk_hgroup_t                          group_i,
-    input  logic                                 group_valid_i,
-    output logic                                 group_ready_o,
-    output tmk_left_res_t                        left_o,
-    output logic                                 left_valid_o,
-    input  logic                                 left_ready_i,
-    output tmk_right_res_t                       right_o,
-    output logic                                 right_valid_o,
-    input  logic                                 right_ready_i
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                   [ReleaseCfgWidth-1:0] cfg_i,
+    input  logic                                         frame_start_i,
+    input  logic                                         frame_abort_i,
+    input  tmk_hgroup_t                                  group_i,
+    input  logic                                         group_valid_i,
+    output logic                                         group_ready_o,
+    output tmk_release_left_res_t                        left_o,
+    output logic                                         left_valid_o,
+    input  logic                                         left_ready_i,
+    output tmk_release_right_res_t                       right_o,
+    output logic                                         right_valid_o,
+    input  logic                                         right_ready_i
 );
 
   if (!LaterFieldsLast) begin : gen_layout_check
@@ -28,6 +28,12 @@ module tmk_sel_asw
   // SGM fields and search offset at 0
   tmk_frame_cfg_t cfg;
   assign cfg = asw_cfg(cfg_i);
+
+  tmk_left_res_t  left;
+  tmk_right_res_t right;
+
+  assign left_o  = release_left(left);
+  assign right_o = release_right(right);
 
   tmk_sel #(
       .Cfg(Cfg)
@@ -40,10 +46,10 @@ module tmk_sel_asw
       .group_i      (group_i),
       .group_valid_i(group_valid_i),
       .group_ready_o(group_ready_o),
-      .left_o       (left_o),
+      .left_o       (left),
       .left_valid_o (left_valid_o),
       .left_ready_i (left_ready_i),
-      .right_o      (right_o),
+      .right_o      (right),
       .right_valid_o(right_valid_o),
       .right_ready_i(right_ready_i)
   );
