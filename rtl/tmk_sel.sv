@@ -6,7 +6,9 @@
 // Four are enough, because every pair ranked ahead of the second cost lies
 // within one of the winner, and at most three do. The finish pipeline and the
 // right-view ring run without a stall, so the input takes a pixel's last group
-// only when both outputs have room for what it produces.
+// only when both outputs have room for what it produces. Everything up to the
+// results works on the window index k, and the search offset is added to the
+// winner and to each right disparity as they are formed.
 module tmk_sel
   import tmk_pkg::*;
 #(
@@ -68,6 +70,7 @@ module tmk_sel
       .frame_start_i(frame_start_i),
       .frame_abort_i(frame_abort_i),
       .ndisp_i      (cfg_i.ndisp),
+      .offset_i     (cfg_i.search_offset),
       .group_i      (group_i),
       .group_valid_i(group_valid_i),
       .group_ready_o(group_ready_o),
@@ -179,6 +182,7 @@ module tmk_sel
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .ndisp_i        (cfg_i.ndisp),
+      .offset_i       (cfg_i.search_offset),
       .uniqueness_i   (cfg_i.uniqueness),
       .margin_floor_i (cfg_i.margin_floor),
       .refine_enable_i(cfg_i.refine_enable),
@@ -250,6 +254,7 @@ module tmk_sel
       .flush_i       (flush),
       .width_i       (cfg_i.width),
       .ndisp_i       (cfg_i.ndisp),
+      .offset_i      (cfg_i.search_offset),
       .head_last_i   (head.group_last),
       .head_x_i      (head.x),
       .head_advance_i(advance),

@@ -3,7 +3,10 @@
 // Both divisions are restoring dividers with one quotient bit per stage, and
 // the result leaves twelve cycles after its pixel's pairs. Refinement uses
 // floor((16 a + den) / (2 den)) = (floor(32 a / den) + 2) >> 2, which holds
-// because a <= den, so its divider needs only six quotient bits.
+// because a <= den, so its divider needs only six quotient bits. Everything
+// runs on window indices until the offset is added to the winner in stage 2.
+// A pixel without a candidate arrives with every key masked, and leaves
+// invalid at disparity o with confidence 0.
 module tmk_sel_finish
   import tmk_pkg::*;
 #(
@@ -13,6 +16,7 @@ module tmk_sel_finish
     input  logic                                                rst_ni,
     input  logic                                                flush_i,
     input  logic          [         DispWidth:0]                ndisp_i,
+    input  logic          [     OffsetWidth-1:0]                offset_i,
     input  logic          [ UniquenessWidth-1:0]                uniqueness_i,
     input  logic          [MarginFloorWidth-1:0]                margin_floor_i,
     input  logic                                                refine_enable_i,
@@ -63,6 +67,7 @@ module tmk_sel_finish
   end
 
   typedef logic [DispWidth-1:0] disp_t;
+  typedef logic [FullDispWidth-1:0] whole_t;
   typedef logic [DenWidth-1:0] den_t;
 
   typedef struct packed {
@@ -73,6 +78,8 @@ module tmk_sel_finish
 
   typedef struct packed {
     disp_t                       d1;
+    whole_t                      whole;
+    logic                        none;
     hsum_t                       c1;
     hsum_t                       c2;
     logic                        c2_exists;
@@ -119,10 +126,12 @@ module tmk_sel_finish
 
   // Stage 1, second cost and refinement operands
   always_comb begin
-    disp_t dmax;
-    logic  found;
+    coord_t reach;
+    disp_t  dmax;
+    logic   found;
     stage_d[1] = '0;
     stage_d[1].d1 = idx_i[0];
+    stage_d[1].none = key_i[0][KeyWidth-1];
     stage_d[1].c1 = key_i[0][HSumWidth-1:0];
     stage_d[1].x = x_i;
     stage_d[1].y = y_i;
@@ -141,8 +150,11 @@ module tmk_sel_finish
     end
     stage_d[1].c2_exists = found;
 
-    dmax = (x_i < coord_t'(ndisp_i) - 1'b1) ? disp_t'(x_i) : disp_t'(ndisp_i - 1'b1);
-    stage_d[1].refine = refine_enable_i && (idx_i[0] != '0) && (idx_i[0] < dmax);
+    // Top window index min(x - o, ndisp - 1), meaningful only with a candidate
+    reach = x_i - coord_t'(offset_i);
+    dmax = (reach < coord_t'(ndisp_i) - 1'b1) ? disp_t'(reach) : disp_t'(ndisp_i - 1'b1);
+    stage_d[1].refine = refine_enable_i && !stage_d[1].none && (idx_i[0] != '0) &&
+        (idx_i[0] < dmax);
     stage_d[1].minus_excess = den_t'(minus_i) - den_t'(key_i[0][HSumWidth-1:0]);
     stage_d[1].plus_excess = den_t'(plus_i) - den_t'(key_i[0][HSumWidth-1:0]);
   end
@@ -152,6 +164,7 @@ module tmk_sel_finish
     logic [Products-1:0][OperandWidth-1:0] operand;
     logic [Products-1:0][MultiplierWidth-1:0] multiplier;
     stage_d[2] = stage_q[1];
+    stage_d[2].whole = whole_t'(offset_i) + whole_t'(stage_q[1].d1);
     stage_d[2].den = stage_q[1].minus_excess + stage_q[1].plus_excess;
     stage_d[2].negative = stage_q[1].minus_excess < stage_q[1].plus_excess;
     stage_d[2].refine_rem = stage_d[2].negative ?
@@ -268,15 +281,15 @@ module tmk_sel_finish
     conf_quotient = {stage_q[Stages].c1_zero, stage_q[Stages].conf_quot};
     conf_scaled = ConfScaledWidth'(conf_quotient) << conf_gain_i;
     delta = SubpixelWidth'((stage_q[Stages].refine_quot + (RefineSteps + 1)'(2)) >> 2);
-    disp_base = OutDispWidth'({stage_q[Stages].d1, SubpixelWidth'(0)});
+    disp_base = OutDispWidth'({stage_q[Stages].whole, SubpixelWidth'(0)});
 
     res_d = '0;
-    res_d.d1 = stage_q[Stages].d1;
+    res_d.d1 = stage_q[Stages].whole;
     res_d.x = stage_q[Stages].x;
     res_d.y = stage_q[Stages].y;
     res_d.frame_last = stage_q[Stages].frame_last;
-    res_d.invalid = stage_q[Stages].unique_fail || stage_q[Stages].margin_fail ||
-        stage_q[Stages].inv_left;
+    res_d.invalid = stage_q[Stages].none || stage_q[Stages].unique_fail ||
+        stage_q[Stages].margin_fail || stage_q[Stages].inv_left;
     if (!stage_q[Stages].refine) begin
       res_d.disp = disp_base;
     end else if (stage_q[Stages].negative) begin
@@ -322,7 +335,7 @@ module tmk_sel_finish
   else $error("tmk_sel_finish: second cost below the winner");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[1] |-> stage_q[1].c1 <= hsum_t'(HSumBound))
+      valid_q[1] && !stage_q[1].none |-> stage_q[1].c1 <= hsum_t'(HSumBound))
   else $error("tmk_sel_finish: winner cost beyond its bound");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -337,6 +350,35 @@ module tmk_sel_finish
       valid_q[Stages] && stage_q[Stages].refine |->
       stage_q[Stages].refine_quot <= (RefineSteps + 1)'(2 ** RefineSteps))
   else $error("tmk_sel_finish: refinement quotient beyond 32");
+
+  // The winner lies in the window o to o + ndisp - 1, the 8.4 result within 16 times that
+  logic [ FullDispWidth:0] window_top;
+  logic [OutDispWidth-1:0] disp_low;
+  logic [OutDispWidth-1:0] disp_high;
+
+  assign window_top = (FullDispWidth + 1)'(offset_i) + (FullDispWidth + 1)'(ndisp_i) - 1'b1;
+  assign disp_low   = OutDispWidth'({offset_i, SubpixelWidth'(0)});
+  assign disp_high  = OutDispWidth'({window_top, SubpixelWidth'(0)});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> res_o.d1 >= offset_i)
+  else $error("tmk_sel_finish: winner %0d below the offset %0d", res_o.d1, offset_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> (FullDispWidth + 1)'(res_o.d1) <= window_top)
+  else $error("tmk_sel_finish: winner %0d above the window top %0d", res_o.d1, window_top);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> res_o.disp >= disp_low && res_o.disp <= disp_high)
+  else $error("tmk_sel_finish: disparity %0h outside the window", res_o.disp);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> window_top < (FullDispWidth + 1)'(SearchRange))
+  else $error("tmk_sel_finish: window beyond the search range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[Stages] && stage_q[Stages].none |->
+      !stage_q[Stages].refine && !stage_q[Stages].conf_valid && stage_q[Stages].d1 == '0)
+  else $error("tmk_sel_finish: pixel without a candidate refined or given a confidence");
 `endif
 
 endmodule
