@@ -145,6 +145,7 @@ module tmk_sel_ring
   coord_t drain_y_q;
   logic drain_frame_last_q;
   logic drain_push;
+  logic drain_unreached;
   tmk_right_res_t drain_res;
   logic [CoordWidth:0] reached;
   logic drain_ring_first;
@@ -195,9 +196,11 @@ module tmk_sel_ring
     end
   end
 
+  assign drain_unreached = drain_active_q && !drain_ring_q;
+
   always_comb begin
-    drain_res.disp = drain_ring_q ? whole_t'(drain_q[drain_position_q].disp) : '0;
-    drain_res.inv_right = !drain_ring_q || drain_q[drain_position_q].inv_right;
+    drain_res.disp = drain_unreached ? '0 : whole_t'(drain_q[drain_position_q].disp);
+    drain_res.inv_right = drain_unreached || drain_q[drain_position_q].inv_right;
     drain_res.x = drain_x_q;
     drain_res.y = drain_y_q;
     drain_res.frame_last = drain_frame_last_q && (drain_x_q == width_i - 1'b1);
@@ -285,8 +288,13 @@ module tmk_sel_ring
   else $error("tmk_sel_ring: second row end before the drain");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_active_q |-> drain_position_q < position_t'(DrainEntries))
+      drain_active_q && drain_ring_q |-> drain_position_q < position_t'(DrainEntries))
   else $error("tmk_sel_ring: drain position beyond the buffer");
+
+  // First unreached right pixel of a row, max(W - o, 0)
+  coord_t unreached_first;
+
+  assign unreached_first = reached[CoordWidth] ? '0 : reached[CoordWidth-1:0];
 
   // Ring entries and unreached pixels meet at W - o in the drain
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -300,7 +308,7 @@ module tmk_sel_ring
     );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_active_q && !drain_ring_q |-> {1'b0, drain_x_q} >= reached)
+      drain_unreached |-> drain_x_q >= unreached_first)
   else $error("tmk_sel_ring: right pixel %0d below W - o drained as unreached", drain_x_q);
 
   // Every row gives W right results in raster order, invalid exactly from W - o on
@@ -341,11 +349,11 @@ module tmk_sel_ring
   else $error("tmk_sel_ring: frame end before the end of a row");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && final_valid_q |-> {1'b0, push_res.x} < reached)
+      push && final_valid_q |-> push_res.x < unreached_first)
   else $error("tmk_sel_ring: final right result for right pixel %0d at or past W - o", push_res.x);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && !final_valid_q |-> drain_ring_q == ({1'b0, push_res.x} < reached))
+      push && !final_valid_q |-> drain_ring_q == (push_res.x < unreached_first))
   else $error("tmk_sel_ring: right pixel %0d drained in the wrong part", push_res.x);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -354,7 +362,7 @@ module tmk_sel_ring
   else $error("tmk_sel_ring: right disparity %0d outside the window", push_res.disp);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && {1'b0, push_res.x} >= reached |-> push_res.inv_right)
+      push && push_res.x >= unreached_first |-> push_res.inv_right)
   else $error("tmk_sel_ring: unreached right pixel %0d not invalid", push_res.x);
 
 `endif

@@ -108,6 +108,8 @@ module tb_sel;
   int width;
   int height;
   int ndisp;
+  // Search offset o of the frame, the window runs from o to o + ndisp - 1
+  int offset = 0;
   int unsigned ratio;
   int unsigned margin_floor = 0;
   bit refine;
@@ -128,9 +130,18 @@ module tb_sel;
   longint input_stalls = 0;
   int left_seen = 0;
   int right_seen = 0;
+  // Raster position of the next right result and the unreached ones of its row
+  int right_next_x = 0;
+  int right_next_y = 0;
+  int right_unreached = 0;
 
+  // The testbench holds costs by window index k, so H at disparity d is at k = d - o
   function automatic longint cost_at(int x, int y, int d);
     return longint'(cost[(y*width+x)*ndisp+d]);
+  endfunction
+
+  function automatic longint h_at(int x, int y, int d);
+    return cost_at(x, y, d - offset);
   endfunction
 
   // Normalized cost of the right view
@@ -148,6 +159,10 @@ module tb_sel;
     while ((longint'(1) << (exponent + 1)) <= total) exponent++;
     reciprocal = (longint'(1) << (exponent + 9)) / total;
     return (cost_at(x, y, d) * reciprocal) >> exponent;
+  endfunction
+
+  function automatic longint hn_at(int x, int y, int d);
+    return norm_at(x, y, d - offset);
   endfunction
 
   function automatic int min2(int a, int b);
@@ -184,14 +199,23 @@ module tb_sel;
     CoverNormChanges,
     CoverWeightZero,
     CoverWeightPower,
+    CoverNoCandidate,
+    CoverOffsetWinnerLow,
+    CoverOffsetWinnerTop,
+    CoverOffsetCut,
+    CoverOffsetRefined,
+    CoverRightUnreached,
+    CoverRowUnreached,
     CoverPoints
   } cover_e;
 
   int unsigned hits[CoverPoints];
 
-  // Behavioural model, written from the selection and right-view rules
+  // Behavioural model, written from the selection and right-view rules in
+  // whole disparities d = o + k
   function automatic tmk_left_res_t model_left(int x, int y);
     tmk_left_res_t res;
+    int dlow;
     int dmax;
     int d1;
     longint c1;
@@ -203,21 +227,36 @@ module tb_sel;
     longint floor_weight;
     int disp;
     int conf;
-    dmax = min2(ndisp - 1, x);
-    d1   = 0;
-    c1   = cost_at(x, y, 0);
-    for (int d = 1; d <= dmax; d++) begin
-      if (cost_at(x, y, d) < c1) begin
+    res.x = coord_t'(x);
+    res.y = coord_t'(y);
+    res.frame_last = (x == width - 1) && (y == height - 1);
+
+    // No candidate: invalid at disparity o, confidence 0
+    if (x < offset) begin
+      hits[CoverNoCandidate]++;
+      res.disp = OutDispWidth'(16 * offset);
+      res.d1 = FullDispWidth'(offset);
+      res.conf = '0;
+      res.invalid = 1'b1;
+      return res;
+    end
+
+    dlow = offset;
+    dmax = min2(offset + ndisp - 1, x);
+    d1   = dlow;
+    c1   = h_at(x, y, dlow);
+    for (int d = dlow + 1; d <= dmax; d++) begin
+      if (h_at(x, y, d) < c1) begin
         d1 = d;
-        c1 = cost_at(x, y, d);
+        c1 = h_at(x, y, d);
       end
     end
     exists = 1'b0;
     c2 = 0;
-    for (int d = 0; d <= dmax; d++) begin
-      if ((d - d1 >= 2 || d1 - d >= 2) && (!exists || cost_at(x, y, d) < c2)) begin
+    for (int d = dlow; d <= dmax; d++) begin
+      if ((d - d1 >= 2 || d1 - d >= 2) && (!exists || h_at(x, y, d) < c2)) begin
         exists = 1'b1;
-        c2 = cost_at(x, y, d);
+        c2 = h_at(x, y, d);
       end
     end
     fail = ratio != 0 && exists && (256 * c1 >= (256 - longint'(ratio)) * c2);
@@ -240,21 +279,25 @@ module tb_sel;
     if (exists && margin_floor == 255 && weight[y*width+x] == TotalWeightBound) begin
       hits[CoverMarginWeightMax]++;
     end
-    if (d1 == 0 && dmax > 0) hits[CoverWinnerAtZero]++;
-    if (d1 == dmax && dmax > 0) hits[CoverWinnerAtMax]++;
-    if (d1 < dmax && cost_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
-    if (refine && d1 > 0 && d1 < dmax) begin
+    if (d1 == dlow && dmax > dlow) hits[CoverWinnerAtZero]++;
+    if (d1 == dmax && dmax > dlow) hits[CoverWinnerAtMax]++;
+    if (d1 < dmax && h_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
+    if (offset != 0 && d1 == dlow && dmax > dlow) hits[CoverOffsetWinnerLow]++;
+    if (offset != 0 && d1 == offset + ndisp - 1) hits[CoverOffsetWinnerTop]++;
+    if (offset != 0 && dmax < offset + ndisp - 1) hits[CoverOffsetCut]++;
+    if (refine && d1 > dlow && d1 < dmax) begin
       longint cm;
       longint cp;
       longint num;
       longint den;
       longint magnitude;
-      cm = cost_at(x, y, d1 - 1);
-      cp = cost_at(x, y, d1 + 1);
+      cm = h_at(x, y, d1 - 1);
+      cp = h_at(x, y, d1 + 1);
       den = cm + cp - 2 * c1;
       num = cm - cp;
       magnitude = (16 * (num < 0 ? -num : num) + den) / (2 * den);
       hits[CoverRefined]++;
+      if (offset != 0) hits[CoverOffsetRefined]++;
       if (num < 0 && magnitude != 0) hits[CoverRefineNegative]++;
       if (magnitude == 8) hits[CoverRefineEdgeHigh]++;
       if (magnitude == 0) hits[CoverRefineEdgeLow]++;
@@ -273,12 +316,9 @@ module tb_sel;
       conf = (q > 255) ? 255 : int'(q);
     end
     res.disp = OutDispWidth'(disp);
-    res.d1 = DispWidth'(d1);
+    res.d1 = FullDispWidth'(d1);
     res.conf = ConfWidth'(conf);
     res.invalid = fail || margin_fail || inv_left[y*width+x];
-    res.x = coord_t'(x);
-    res.y = coord_t'(y);
-    res.frame_last = (x == width - 1) && (y == height - 1);
     return res;
   endfunction
 
@@ -286,29 +326,39 @@ module tb_sel;
     tmk_right_res_t res;
     int best;
     int limit;
-    limit = min2(ndisp - 1, width - 1 - xr);
-    best  = 0;
-    for (int d = 1; d <= limit; d++) begin
-      if (norm_at(xr + d, y, d) < norm_at(xr + best, y, best)) begin
-        best = d;
-      end else if (norm_at(xr + d, y, d) == norm_at(xr + best, y, best)) begin
-        hits[CoverRightTie]++;
-      end
-    end
-    if (limit < ndisp - 1) hits[CoverRightCut]++;
-    begin
-      int raw;
-      raw = 0;
-      for (int d = 1; d <= limit; d++) begin
-        if (cost_at(xr + d, y, d) < cost_at(xr + raw, y, raw)) raw = d;
-      end
-      if (raw != best) hits[CoverNormChanges]++;
-    end
-    res.disp = DispWidth'(best);
-    res.inv_right = inv_right[y*width+xr];
     res.x = coord_t'(xr);
     res.y = coord_t'(y);
     res.frame_last = (xr == width - 1) && (y == height - 1);
+
+    // Right pixels W - o to W - 1 are reached by no left pixel: invalid at disparity o
+    if (xr > width - 1 - offset) begin
+      hits[CoverRightUnreached]++;
+      if (xr == 0) hits[CoverRowUnreached]++;
+      res.disp = FullDispWidth'(offset);
+      res.inv_right = 1'b1;
+      return res;
+    end
+
+    limit = min2(offset + ndisp - 1, width - 1 - xr);
+    best  = offset;
+    for (int d = offset + 1; d <= limit; d++) begin
+      if (hn_at(xr + d, y, d) < hn_at(xr + best, y, best)) begin
+        best = d;
+      end else if (hn_at(xr + d, y, d) == hn_at(xr + best, y, best)) begin
+        hits[CoverRightTie]++;
+      end
+    end
+    if (limit < offset + ndisp - 1) hits[CoverRightCut]++;
+    begin
+      int raw;
+      raw = offset;
+      for (int d = offset + 1; d <= limit; d++) begin
+        if (h_at(xr + d, y, d) < h_at(xr + raw, y, raw)) raw = d;
+      end
+      if (raw != best) hits[CoverNormChanges]++;
+    end
+    res.disp = FullDispWidth'(best);
+    res.inv_right = inv_right[y*width+xr];
     return res;
   endfunction
 
@@ -323,7 +373,9 @@ module tb_sel;
     int centre;
     int unsigned level;
     base = (y * width + x) * ndisp;
-    dmax = min2(ndisp - 1, x);
+    // Top window index of the candidates, negative for a pixel without one
+    dmax = min2(ndisp - 1, x - offset);
+    if (dmax < 0) pattern = PatternRandom;
     for (int d = 0; d < ndisp; d++) begin
       cost[base+d] = random_cost(Bound);
     end
@@ -448,7 +500,12 @@ module tb_sel;
           item.x = coord_t'(x);
           item.y = coord_t'(y);
           item.inv_left = inv_left[y*width+x];
-          item.inv_right = inv_right[y*width+x];
+          // The side path brings IR of right pixel x - o, and nothing defined for x < o
+          if (x >= offset) begin
+            item.inv_right = inv_right[y*width+x-offset];
+          end else begin
+            item.inv_right = 1'($urandom_range(1, 0));
+          end
           item.frame_last = (x == width - 1) && (y == height - 1);
           groups.push_back(item);
         end
@@ -478,7 +535,7 @@ module tb_sel;
     weight[y*width+x] = total;
     inv_left[y*width+x] = 1'b0;
     res = model_left(x, y);
-    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+    if (res.d1 != FullDispWidth'(offset + d1) || res.invalid != want_fail) begin
       $error(
           "directed case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
           x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
@@ -492,6 +549,7 @@ module tb_sel;
     value.width = coord_t'(width);
     value.height = coord_t'(height);
     value.ndisp = (DispWidth + 1)'(ndisp);
+    value.search_offset = OffsetWidth'(offset);
     value.uniqueness = 8'(ratio);
     value.margin_floor = MarginFloorWidth'(margin_floor);
     value.refine_enable = refine;
@@ -561,11 +619,24 @@ module tb_sel;
   // Monitors
   always @(posedge clk) begin
     if (frame_start) begin
-      left_seen  <= 0;
+      left_seen <= 0;
       right_seen <= 0;
+      right_next_x <= 0;
+      right_next_y <= 0;
+      right_unreached <= 0;
     end
     if (rst_n && left_valid && left_ready) begin
       left_seen <= left_seen + 1;
+      if (int'(left.d1) < offset || int'(left.d1) > offset + ndisp - 1 ||
+          int'(left.disp) > 16 * (offset + ndisp - 1) || int'(left.disp) < 16 * offset) begin
+        $error("MISMATCH left at (%0d, %0d): d1 %0d disp %0h outside the window from %0d", left.x,
+               left.y, left.d1, left.disp, offset);
+        errors <= errors + 1;
+      end
+      if (int'(left.x) < offset && (!left.invalid || left.conf != 0)) begin
+        $error("MISMATCH left at (%0d, %0d): no candidate but valid or confident", left.x, left.y);
+        errors <= errors + 1;
+      end
       if (expect_left.size() == 0) begin
         $error("MISMATCH left result beyond the expected count: %p", left);
         errors <= errors + 1;
@@ -580,6 +651,37 @@ module tb_sel;
     end
     if (rst_n && right_valid && right_ready) begin
       right_seen <= right_seen + 1;
+      // W results a row in raster order, the last o of them invalid at disparity o
+      if (int'(right.x) != right_next_x || int'(right.y) != right_next_y) begin
+        $error("MISMATCH right (%0d, %0d) out of raster order, (%0d, %0d) was due", right.x,
+               right.y, right_next_x, right_next_y);
+        errors <= errors + 1;
+      end
+      if (int'(right.disp) < offset || int'(right.disp) > offset + ndisp - 1) begin
+        $error("MISMATCH right at (%0d, %0d): disparity %0d outside the window from %0d", right.x,
+               right.y, right.disp, offset);
+        errors <= errors + 1;
+      end
+      if (int'(right.x) >= width - offset && !right.inv_right) begin
+        $error("MISMATCH right at (%0d, %0d): unreached right pixel not invalid", right.x, right.y);
+        errors <= errors + 1;
+      end
+      if (int'(right.x) == width - 1) begin
+        int unreached;
+        unreached = right_unreached + int'(int'(right.x) >= width - offset);
+        if (unreached != min2(offset, width)) begin
+          $error("MISMATCH right row %0d: %0d unreached results, %0d expected", right.y, unreached,
+                 min2(offset, width));
+          errors <= errors + 1;
+        end
+        right_next_x <= 0;
+        right_next_y <= int'(right.y) + 1;
+        right_unreached <= 0;
+      end else begin
+        right_next_x <= int'(right.x) + 1;
+        right_next_y <= int'(right.y);
+        right_unreached <= right_unreached + int'(int'(right.x) >= width - offset);
+      end
       if (expect_right.size() == 0) begin
         $error("MISMATCH right result beyond the expected count: %p", right);
         errors <= errors + 1;
@@ -632,6 +734,12 @@ module tb_sel;
              right_seen, left_total, right_total);
       errors++;
     end
+    if (left_total != width * height || right_total != width * height || right_next_x != 0 ||
+        right_next_y != height) begin
+      $error("%s: right stream ended at (%0d, %0d), %0d results expected a plane", name,
+             right_next_x, right_next_y, width * height);
+      errors++;
+    end
     if (left_valid || right_valid) begin
       $error("%s: results left over after the frame", name);
       errors++;
@@ -640,8 +748,17 @@ module tb_sel;
       $error("%s: %0d input stalls at full rate", name, input_stalls);
       errors++;
     end
-    $display("%s: %0dx%0d ndisp %0d, %0d groups in %0d cycles, %0d input stalls", name, width,
-             height, ndisp, groups.size(), cycle - start_cycle, input_stalls);
+    $display("%s: %0dx%0d ndisp %0d offset %0d, %0d groups in %0d cycles, %0d input stalls", name,
+             width, height, ndisp, offset, groups.size(), cycle - start_cycle, input_stalls);
+  endtask
+
+  // A frame at search offset o, then back to o = 0
+  task automatic run_offset_frame(string name, int w, int h, int d, int o, int unsigned r,
+                                  bit refine_on, int conf_gain, int pattern_weight, pace_e inp,
+                                  pace_e outp, bit expect_full_rate);
+    offset = o;
+    run_frame(name, w, h, d, r, refine_on, conf_gain, pattern_weight, inp, outp, expect_full_rate);
+    offset = 0;
   endtask
 
   // Ties and exact limits of the uniqueness test on row 0, random pixels elsewhere
@@ -926,7 +1043,7 @@ module tb_sel;
       errors++;
     end
     res.disp = OutDispWidth'(disparity);
-    res.d1 = DispWidth'(winner);
+    res.d1 = FullDispWidth'(winner);
     res.conf = ConfWidth'(confidence);
     res.invalid = unique_fail != 0 || margin_fail != 0 || inv_left[y*width+x];
     res.x = coord_t'(x);
@@ -1006,7 +1123,7 @@ module tb_sel;
     longint lowest;
     int at_lowest;
     disparity = tb_sel_model_right(xr, y);
-    res.disp = DispWidth'(disparity);
+    res.disp = FullDispWidth'(disparity);
     res.inv_right = inv_right[y*width+xr];
     res.x = coord_t'(xr);
     res.y = coord_t'(y);
@@ -1195,6 +1312,8 @@ module tb_sel;
   task automatic build_sgm_frame(int w, int h, int d, int unsigned r, int unsigned f, bit refine_on,
                                  int conf_gain, int pattern_weight);
     int base_truth;
+    // The DPI model of these frames knows no search offset
+    offset = 0;
     sgm_mode = 1'b1;
     width = w;
     height = h;
@@ -1283,7 +1402,7 @@ module tb_sel;
     inv_left[y*width+x] = 1'b0;
     for (int d = 0; d < ndisp; d++) tb_sel_model_set_sum(base + d, int'(cost[base+d]));
     res = sgm_left(x, y);
-    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+    if (res.d1 != FullDispWidth'(d1) || res.invalid != want_fail) begin
       $error(
           "directed SGM case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
           x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
@@ -1439,6 +1558,47 @@ module tb_sel;
     run_reset("reset_mid_frame");
     run_frame("after_reset", 64, 3, 96, 30, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
     run_frame("after_abort", 48, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
+
+    // Search offset: the window o to o + ndisp - 1, pixels x < o without a candidate
+    // and right pixels W - o to W - 1 invalid at the end of each row
+    run_offset_frame("offset_1", 160, 3, 128, 1, 20, 1'b1, 1, 60, PaceRandom, PaceRandom, 1'b0);
+    run_offset_frame("offset_2", 144, 3, 128, 2, 0, 1'b1, 2, 60, PaceFull, PaceRandom, 1'b0);
+    run_offset_frame("offset_16_full_rate", 272, 3, 128, 16, 0, 1'b1, 0, 30, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_17", 160, 3, 128, 17, 40, 1'b1, 3, 70, PaceRandom, PaceBursty, 1'b0);
+    run_offset_frame("offset_127_full_rate", 272, 3, 128, 127, 16, 1'b1, 1, 50, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_128_full_rate", 288, 3, 128, 128, 0, 1'b1, 2, 50, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_128_stalls", 300, 2, 128, 128, 30, 1'b1, 4, 60, PaceFull, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_240_d16", 272, 3, 16, 240, 10, 1'b1, 2, 70, PaceRandom, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_240_d16_fast", 256, 2, 16, 240, 0, 1'b1, 0, 70, PaceFull, PaceFull,
+                     1'b0);
+    run_offset_frame("offset_160_d64", 240, 3, 64, 160, 20, 1'b1, 1, 70, PaceRandom, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_100_d96_bursty", 230, 3, 96, 100, 60, 1'b1, 5, 60, PaceBursty,
+                     PaceBursty, 1'b0);
+    run_offset_frame("offset_refine_off", 120, 2, 48, 33, 0, 1'b0, 7, 60, PaceRandom, PaceRandom,
+                     1'b0);
+    // Rows that reach fewer right pixels than ndisp, and no right pixel at all
+    run_offset_frame("offset_40_short_row", 100, 3, 128, 40, 20, 1'b1, 1, 60, PaceRandom,
+                     PaceRandom, 1'b0);
+    run_offset_frame("width_is_offset", 64, 3, 128, 64, 20, 1'b1, 1, 60, PaceFull, PaceRandom,
+                     1'b0);
+    run_offset_frame("width_below_offset", 48, 3, 32, 200, 0, 1'b1, 2, 60, PaceRandom, PaceFull,
+                     1'b0);
+    run_offset_frame("width_16_offset_240", 16, 4, 16, 240, 0, 1'b1, 2, 60, PaceFull, PaceBursty,
+                     1'b0);
+    run_offset_frame("width_one_past_offset", 65, 3, 128, 64, 8, 1'b1, 1, 60, PaceRandom,
+                     PaceRandom, 1'b0);
+    // Abort with the drain of unreached pixels under way, then a clean frame at o = 0
+    offset = 90;
+    build_frame(128, 3, 64, 20, 1'b1, 1, 30);
+    abort_frame("abort_offset");
+    offset = 0;
+    run_frame("after_abort_offset", 96, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
 
     // SGM mode, the total weight of the reference model
     if (tb_sel_model_total_weight() != int'(SgmTotalWeight)) begin
