@@ -186,12 +186,12 @@ module tmk_sel_ring
     end else if (valid_i && row_end) begin
       drain_active_q   <= 1'b1;
       drain_ring_q     <= drain_ring_first;
-      drain_position_q <= drain_first;
+      drain_position_q <= drain_ring_first ? drain_first : '0;
       drain_x_q        <= drain_x_first;
     end else if (drain_push) begin
       drain_active_q   <= drain_x_q != width_i - 1'b1;
       drain_ring_q     <= drain_ring_q && drain_position_q != '0;
-      drain_position_q <= drain_position_q - position_t'(drain_ring_q);
+      drain_position_q <= drain_position_q - position_t'(drain_ring_q && drain_position_q != '0);
       drain_x_q        <= drain_x_q + 1'b1;
     end
   end
@@ -288,7 +288,7 @@ module tmk_sel_ring
   else $error("tmk_sel_ring: second row end before the drain");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_active_q && drain_ring_q |-> drain_position_q < position_t'(DrainEntries))
+      drain_active_q |-> drain_position_q < position_t'(DrainEntries))
   else $error("tmk_sel_ring: drain position beyond the buffer");
 
   // First unreached right pixel of a row, max(W - o, 0)
