@@ -95,8 +95,13 @@ bool at_reset_settings(const Config& config) {
 AccuracyTable::AccuracyTable(std::vector<std::string> outputs) : outputs_(std::move(outputs)) {}
 
 void AccuracyTable::add(const SceneParams& scene, const Config& config, const std::vector<AccuracyCount>& counts) {
-  if (scenes_.empty()) sgm_ = config.sgm_enable;
+  if (scenes_.empty()) {
+    sgm_ = config.sgm_enable;
+    offset_ = static_cast<int>(config.search_offset);
+  }
   mixed_modes_ = mixed_modes_ || config.sgm_enable != sgm_;
+  offset_apart_ = offset_apart_ || static_cast<int>(config.search_offset) != offset_ ||
+                  scene.disparity_base != offset_;
   scenes_.push_back(scene);
   at_reset_ = at_reset_ && at_reset_settings(config);
   counts_.push_back(counts);
@@ -131,17 +136,30 @@ void AccuracyTable::print() const {
 }
 
 std::vector<std::string> AccuracyTable::check(size_t tested) const {
+  std::vector<std::string> failures = check_frames();
+  std::vector<std::string> limits = check_limits(tested);
+  failures.insert(failures.end(), limits.begin(), limits.end());
+  return failures;
+}
+
+std::vector<std::string> AccuracyTable::check_frames() const {
   std::vector<std::string> failures;
-  char text[200];
-  std::vector<SceneParams> expected = accuracy_scenes();
+  std::vector<SceneParams> expected = accuracy_scenes(offset_);
   bool same_set = scenes_.size() == expected.size();
   for (size_t s = 0; same_set && s < scenes_.size(); ++s) same_set = same_scene(scenes_[s], expected[s]);
   if (!same_set) failures.push_back("the frames are not the accuracy scene set");
   if (!at_reset_) failures.push_back("a frame ran with a register away from its reset value");
   if (mixed_modes_) failures.push_back("the frames ran in different modes");
+  if (offset_apart_) failures.push_back("a frame ran at an offset other than the first frame's or its scene's disparity base");
   for (const std::vector<AccuracyCount>& row : counts_) {
     if (row.size() != outputs_.size()) failures.push_back("a scene lacks the count of an output");
   }
+  return failures;
+}
+
+std::vector<std::string> AccuracyTable::check_limits(size_t tested) const {
+  std::vector<std::string> failures;
+  char text[200];
 
   // SGM mode has the bad-rate limit alone
   if (sgm_) {

@@ -154,30 +154,38 @@ bool margin_fails(const Config& config, uint64_t best, bool has_second, uint64_t
   return 512 * (second - best) < uint64_t{config.margin_floor} * total_weight;
 }
 
-Selection select_disparity(const Config& config, const uint64_t* h, int dmax, uint32_t total_weight) {
+Selection select_disparity(const Config& config, const uint64_t* h, int kmax, uint32_t total_weight) {
   Selection out;
+  const int offset = static_cast<int>(config.search_offset);
+  if (kmax < 0) {
+    out.has_candidate = false;
+    out.winner = kNoDisparity;
+    out.disparity = kInvalidDisparity;
+    return out;
+  }
   int best = 0;
-  for (int d = 1; d <= dmax; ++d) {
-    if (h[d] < h[best]) best = d;
+  for (int k = 1; k <= kmax; ++k) {
+    if (h[k] < h[best]) best = k;
   }
   uint64_t c1 = h[best];
   bool has_second = false;
   uint64_t c2 = 0;
-  for (int d = 0; d <= dmax; ++d) {
-    if (std::abs(d - best) < 2) continue;
-    if (!has_second || h[d] < c2) c2 = h[d];
+  for (int k = 0; k <= kmax; ++k) {
+    if (std::abs(k - best) < 2) continue;
+    if (!has_second || h[k] < c2) c2 = h[k];
     has_second = true;
   }
-  out.winner = best;
+  out.index = best;
+  out.winner = offset + best;
   out.best = c1;
   out.has_second = has_second;
   out.second = c2;
   out.unique_fail = uniqueness_fails(config, c1, has_second, c2);
   out.margin_fail = margin_fails(config, c1, has_second, c2, total_weight);
 
-  // Refinement
-  int64_t disparity = 16 * int64_t{best};
-  if (config.refine_enable && best > 0 && best < dmax) {
+  // Refinement, integer at both ends of the window
+  int64_t disparity = 16 * int64_t{offset + best};
+  if (config.refine_enable && best > 0 && best < kmax) {
     int64_t cm = static_cast<int64_t>(h[best - 1]);
     int64_t cp = static_cast<int64_t>(h[best + 1]);
     int64_t den = cm + cp - 2 * static_cast<int64_t>(c1);
@@ -189,7 +197,9 @@ Selection select_disparity(const Config& config, const uint64_t* h, int dmax, ui
     disparity += delta;
     out.refined = true;
   }
-  check(disparity >= 0 && disparity <= 16 * 127, "disparity outside 0 to 2032");
+  check(disparity >= 16 * int64_t{offset} && disparity <= 16 * int64_t{offset + kmax} &&
+            disparity <= 16 * (kDisparityRange - 1),
+        "disparity outside the window");
   out.disparity = static_cast<uint16_t>(disparity);
 
   // Confidence
@@ -209,19 +219,23 @@ uint64_t normalize_cost(uint64_t horizontal, uint32_t total_weight) {
   return (horizontal * reciprocal) >> exponent;
 }
 
-void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities) {
+void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities, int offset) {
   for (int xr = 0; xr < width; ++xr) {
-    int top = std::min(levels - 1, width - 1 - xr);
+    int top = std::min(levels - 1, width - 1 - offset - xr);
+    if (top < 0) {
+      disparities[xr] = kNoDisparity;
+      continue;
+    }
     int best = 0;
-    uint64_t best_cost = costs[static_cast<size_t>(xr) * levels];
-    for (int d = 1; d <= top; ++d) {
-      uint64_t cost = costs[static_cast<size_t>(xr + d) * levels + d];
+    uint64_t best_cost = costs[static_cast<size_t>(xr + offset) * levels];
+    for (int k = 1; k <= top; ++k) {
+      uint64_t cost = costs[static_cast<size_t>(xr + offset + k) * levels + k];
       if (cost < best_cost) {
-        best = d;
+        best = k;
         best_cost = cost;
       }
     }
-    disparities[xr] = static_cast<uint16_t>(best);
+    disparities[xr] = static_cast<uint16_t>(offset + best);
   }
 }
 
@@ -403,6 +417,7 @@ bool Config::write_register(uint32_t offset, uint32_t value) {
       sgm_p1 = (value >> 8) & 0x7F;
       sgm_p2 = (value >> 16) & 0x7F;
       return true;
+    case reg::kSearchOffset: search_offset = value & 0xFF; return true;
     default: return false;
   }
 }
@@ -442,6 +457,7 @@ bool Config::read_register(uint32_t offset, uint32_t& value) const {
     case reg::kPostCtrl: value = (median_enable ? 1u : 0u) | (refine_enable ? 2u : 0u); return true;
     case reg::kConfCtrl: value = conf_gain; return true;
     case reg::kSgmCtrl: value = (sgm_enable ? 1u : 0u) | (sgm_p1 << 8) | (sgm_p2 << 16); return true;
+    case reg::kSearchOffset: value = search_offset; return true;
     default: return false;
   }
 }
@@ -470,6 +486,7 @@ uint32_t check_config(const Config& c) {
       errors |= cfg_err::kCensusPoint;
     }
   }
+  if (uint64_t{c.search_offset} + c.ndisp > kDisparityRange) errors |= cfg_err::kSearchOffset;
   return errors;
 }
 
@@ -566,6 +583,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   const int width = static_cast<int>(config.width);
   const int height = static_cast<int>(config.height);
   const int levels = static_cast<int>(config.ndisp);
+  const int offset = static_cast<int>(config.search_offset);
   const uint32_t points = config.census_count;
   check(source.width == width && source.height == height, "source size differs from the configuration");
   size_t nodes = static_cast<size_t>(width / 16 + 1) * (height / 16 + 1);
@@ -577,6 +595,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   r.width = width;
   r.height = height;
   r.ndisp = levels;
+  r.offset = offset;
   r.sgm = config.sgm_enable;
 
   // Rectification
@@ -611,6 +630,7 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
   census(config, r.left_luma, width, height, r.left_code);
   census(config, r.right_luma, width, height, r.right_code);
 
+  r.has_candidate.assign(pixels, 0);
   r.winner.assign(pixels, 0);
   r.best_cost.assign(pixels, 0);
   r.second_cost.assign(pixels, 0);
@@ -635,13 +655,15 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     r.probes.push_back(entry);
   }
 
+  // Costs by window index, k for disparity o + k
   auto fill_cost_row = [&](int row, uint8_t* slot) {
     for (int x = 0; x < width; ++x) {
       uint32_t code = r.left_code[static_cast<size_t>(row) * width + x];
-      for (int d = 0; d < levels; ++d) {
+      for (int k = 0; k < levels; ++k) {
+        int right_x = x - offset - k;
         uint8_t cost = static_cast<uint8_t>(points);
-        if (x - d >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + x - d]));
-        slot[static_cast<size_t>(x) * levels + d] = cost;
+        if (right_x >= 0) cost = static_cast<uint8_t>(popcount32(code ^ r.right_code[static_cast<size_t>(row) * width + right_x]));
+        slot[static_cast<size_t>(x) * levels + k] = cost;
       }
     }
   };
@@ -753,9 +775,10 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
     // Winner, second cost, uniqueness, refinement and confidence
     for (int x = 0; x < width; ++x) {
       const uint64_t* h = &horizontal[static_cast<size_t>(x) * levels];
-      int dmax = std::min(levels - 1, x);
+      int kmax = std::min(levels - 1, x - offset);
       size_t i = r.index(x, y);
-      Selection selection = select_disparity(config, h, dmax, r.total_weight[i]);
+      Selection selection = select_disparity(config, h, kmax, r.total_weight[i]);
+      r.has_candidate[i] = selection.has_candidate;
       r.winner[i] = static_cast<uint16_t>(selection.winner);
       r.best_cost[i] = selection.best;
       r.second_cost[i] = selection.second;
@@ -764,15 +787,15 @@ FrameResult run_source(const Config& config, const SourceFrame& source, const st
       r.margin_fail[i] = selection.margin_fail;
       r.refined[i] = selection.refined;
       if (selection.refined) {
-        r.cost_minus[i] = h[selection.winner - 1];
-        r.cost_plus[i] = h[selection.winner + 1];
+        r.cost_minus[i] = h[selection.index - 1];
+        r.cost_plus[i] = h[selection.index + 1];
       }
       r.refined_disparity[i] = selection.disparity;
       r.confidence[i] = selection.confidence;
     }
 
     // Right view
-    right_view(normalized.data(), width, levels, &r.right_disparity[r.index(0, y)]);
+    right_view(normalized.data(), width, levels, &r.right_disparity[r.index(0, y)], offset);
   }
 
   finish_frame(config, r);
@@ -789,9 +812,20 @@ void finish_frame(const Config& config, FrameResult& r) {
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
       size_t i = r.index(x, y);
+      if (!r.has_candidate[i]) {
+        r.unique_fail[i] = 0;
+        r.margin_fail[i] = 0;
+        r.lr_fail[i] = 0;
+        r.pre_median[i] = kInvalidDisparity;
+        continue;
+      }
+
+      // Whole disparities on both sides, and x - d1 is the right pixel the winner matches
       int d1 = r.winner[i];
+      check(d1 >= r.offset && d1 <= x && d1 < r.offset + r.ndisp, "winner outside the candidates");
       size_t matched = r.index(x - d1, y);
       int right = r.right_disparity[matched];
+      check(right != kNoDisparity, "matched right pixel without a right disparity");
       r.unique_fail[i] = uniqueness_fails(config, r.best_cost[i], r.second_exists[i], r.second_cost[i]);
       r.margin_fail[i] =
           margin_fails(config, r.best_cost[i], r.second_exists[i], r.second_cost[i], r.total_weight[i]);

@@ -50,13 +50,14 @@ constexpr uint32_t kLrCtrl = 0x084;
 constexpr uint32_t kPostCtrl = 0x088;
 constexpr uint32_t kConfCtrl = 0x08C;
 constexpr uint32_t kSgmCtrl = 0x090;
+constexpr uint32_t kSearchOffset = 0x094;
 constexpr uint32_t kCensusPoint0 = 0x100;
 constexpr uint32_t kRecord0 = 0x200;
 constexpr uint32_t kRecord1 = 0x240;
 }  // namespace reg
 
 // Values of the read-only ID and the reset value of SGM_CTRL
-constexpr uint32_t kIdValue = 0x544D4B11;
+constexpr uint32_t kIdValue = 0x544D4B12;
 constexpr uint32_t kSgmCtrlReset = 0x00020000;
 
 // Frame record cause bits
@@ -83,12 +84,17 @@ constexpr uint32_t kOutDisp = 1u << 8;
 constexpr uint32_t kOutConf = 1u << 9;
 constexpr uint32_t kCensusCount = 1u << 10;
 constexpr uint32_t kCensusPoint = 1u << 11;
+constexpr uint32_t kSearchOffset = 1u << 12;
 }  // namespace cfg_err
 
 constexpr int kMaxCensusPoints = 24;
 constexpr int kWeightEntries = 30;
 constexpr int kWindowRadius = 15;
 constexpr uint16_t kInvalidDisparity = 0xFFFF;
+// Whole disparities run from 0 to 255, so the window o to o + D - 1 ends at 255 at most
+constexpr int kDisparityRange = 256;
+// Winner of a pixel without a candidate, and right disparity of right pixels W - o to W - 1
+constexpr uint16_t kNoDisparity = 0xFFFF;
 constexpr uint32_t kVerticalBound = 47616;
 constexpr uint64_t kHorizontalBound = 94470144;
 constexpr uint32_t kColumnWeightBound = 1984;
@@ -203,7 +209,7 @@ struct SourceFrame {
 // Reads the source planes and meshes that the configuration names
 SourceFrame fetch_sources(const Config& config, const Memory& memory);
 
-// Sums of one pixel over every disparity 0 to ndisp-1, kept on request
+// Sums of one pixel over its window, kept on request. Entry k belongs to disparity o + k.
 struct Probe {
   int x = 0;
   int y = 0;
@@ -221,6 +227,8 @@ struct FrameResult {
   int width = 0;
   int height = 0;
   int ndisp = 0;
+  // Search offset o, the first disparity of the window
+  int offset = 0;
   bool sgm = false;
 
   // Rectification, source positions in 1/64 pixel
@@ -241,7 +249,10 @@ struct FrameResult {
   std::vector<uint32_t> left_code;
   std::vector<uint32_t> right_code;
 
-  // Selection. Cost neighbours are kept where refinement applied.
+  // Selection. Pixels with x < o have no candidate: their winner is kNoDisparity, their
+  // refined value 0xFFFF and every flag and cost 0. The winner is the whole disparity
+  // o + k. Cost neighbours are kept where refinement applied.
+  std::vector<uint8_t> has_candidate;
   std::vector<uint16_t> winner;
   std::vector<uint64_t> best_cost;
   std::vector<uint64_t> second_cost;
@@ -254,7 +265,8 @@ struct FrameResult {
   std::vector<uint16_t> refined_disparity;
   std::vector<uint8_t> confidence;
 
-  // Right view and left-right check. Weight sums belong to the left pixel.
+  // Right view and left-right check. Weight sums belong to the left pixel. Right
+  // pixels W - o to W - 1 have no right disparity and hold kNoDisparity.
   std::vector<uint32_t> column_weight;
   std::vector<uint32_t> total_weight;
   std::vector<uint16_t> right_disparity;
@@ -297,6 +309,7 @@ void store_outputs(const Config& config, const FrameResult& result, Memory& memo
 struct DoubleResult {
   int width = 0;
   int height = 0;
+  // Whole disparity, -1 where the pixel has no candidate
   std::vector<int> winner;
   std::vector<uint8_t> valid;
   // Pixels, NaN where invalid
@@ -317,7 +330,7 @@ struct RefinementReport {
   int first_y = -1;
 };
 
-// disparities: W x H 7.4 values to check (nullptr checks the model's own refined plane).
+// disparities: W x H 8.4 values to check (nullptr checks the model's own refined plane).
 // Pixels whose value is 0xFFFF are not checked.
 RefinementReport check_refinement(const FrameResult& model, const uint16_t* disparities);
 
@@ -344,20 +357,29 @@ constexpr double kAccuracyBadLimit = 6.0;
 constexpr double kAccuracyMarginPoints = 1.0;
 
 // True when every field that the accuracy target fixes holds its reset value.
-// SGM_CTRL.MODE is left out, because the target runs in both modes.
+// SGM_CTRL.MODE is left out, because the target runs in both modes, and so is
+// SEARCH_OFFSET, which AccuracyTable compares with the disparity base of each scene.
 bool at_reset_settings(const Config& config);
 
 // Per-scene counts of several outputs of the accuracy scene set, printed as one
 // table. In ASW mode the last output is the double model, which the checks
-// compare against. In SGM mode only the bad-rate limit applies.
+// compare against. In SGM mode only the bad-rate limit applies. Frames at a search
+// offset must show the accuracy scenes rendered with that disparity base.
 class AccuracyTable {
  public:
   explicit AccuracyTable(std::vector<std::string> outputs);
   void add(const SceneParams& scene, const Config& config, const std::vector<AccuracyCount>& counts);
   std::vector<AccuracyCount> pooled() const;
   void print() const;
-  // Failure messages of the target for output `tested`, empty when it is met
+  // Failure messages of the target for output `tested`, empty when it is met.
+  // check is check_frames and check_limits together.
   std::vector<std::string> check(size_t tested) const;
+  // Frames that are not the scene set at the reset configuration and one offset
+  std::vector<std::string> check_frames() const;
+  // Limits that output `tested` misses
+  std::vector<std::string> check_limits(size_t tested) const;
+  // Search offset of the frames
+  int offset() const { return offset_; }
 
  private:
   std::vector<std::string> outputs_;
@@ -365,6 +387,8 @@ class AccuracyTable {
   bool at_reset_ = true;
   bool sgm_ = false;
   bool mixed_modes_ = false;
+  int offset_ = 0;
+  bool offset_apart_ = false;
   std::vector<std::vector<AccuracyCount>> counts_;
 };
 
@@ -385,7 +409,10 @@ uint32_t weight_value(const Config& config, int yuv_distance);
 // the distance shift. Both models take their weights from it.
 int yuv_distance(const FrameResult& frame, size_t p, size_t q);
 
+// A pixel has candidates when kmax >= 0. winner is the whole disparity o + index.
 struct Selection {
+  bool has_candidate = true;
+  int index = 0;
   int winner = 0;
   uint64_t best = 0;
   bool has_second = false;
@@ -397,9 +424,11 @@ struct Selection {
   uint8_t confidence = 0;
 };
 
-// costs[d] for d = 0 to dmax, the candidates of one left pixel, whose total weight
-// Wt the margin test takes
-Selection select_disparity(const Config& config, const uint64_t* costs, int dmax, uint32_t total_weight);
+// costs[k] for window index k = 0 to kmax, the candidates o + k of one left pixel
+// with o = SEARCH_OFFSET, so kmax = min(D - 1, x - o). The margin test takes the
+// total weight Wt. A negative kmax gives a pixel without a candidate: winner
+// kNoDisparity, disparity 0xFFFF, confidence 0 and no failed test.
+Selection select_disparity(const Config& config, const uint64_t* costs, int kmax, uint32_t total_weight);
 
 // The uniqueness test on RATIO and the margin test on FLOOR, true when the test fails
 bool uniqueness_fails(const Config& config, uint64_t best, bool has_second, uint64_t second);
@@ -408,11 +437,15 @@ bool margin_fails(const Config& config, uint64_t best, bool has_second, uint64_t
 // Right-view cost (H * r) >> e with e = floor(log2 total) and r = floor(2^(e+9) / total)
 uint64_t normalize_cost(uint64_t horizontal, uint32_t total_weight);
 
-// Right disparities of one row from its normalized sums, costs[x * levels + d]
-void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities);
+// Right disparities of one row from its normalized sums, costs[x * levels + k] for
+// disparity offset + k. Right pixel xr gets offset + the lowest k of minimum cost
+// over left pixels xr + offset + k, and right pixels width - offset to width - 1
+// get kNoDisparity.
+void right_view(const uint64_t* costs, int width, int levels, uint16_t* disparities, int offset = 0);
 
 // Sum S of the four SGM path costs of a frame. cost and sum are indexed
-// [(y * width + x) * levels + d]. Throws ModelError when a path cost exceeds the
+// [(y * width + x) * levels + k] by window index, so the same call serves every
+// search offset: the window ends k = 0 and k = levels - 1 are d = o and o + D - 1. Throws ModelError when a path cost exceeds the
 // largest cost plus P2 or S exceeds 604.
 void sgm_path_sum(const std::vector<uint8_t>& cost, int width, int height, int levels, int p1, int p2, std::vector<uint16_t>& sum);
 

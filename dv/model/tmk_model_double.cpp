@@ -21,11 +21,13 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
   const int width = fixed.width;
   const int height = fixed.height;
   const int levels = fixed.ndisp;
+  const int offset = static_cast<int>(config.search_offset);
+  if (offset != fixed.offset) throw ModelError("the double model runs at another offset than the fixed-point frame");
   const size_t pixels = static_cast<size_t>(width) * height;
   const double nan = std::numeric_limits<double>::quiet_NaN();
   out.width = width;
   out.height = height;
-  out.winner.assign(pixels, 0);
+  out.winner.assign(pixels, -1);
   out.valid.assign(pixels, 0);
   out.disparity.assign(pixels, nan);
   out.pre_median.assign(pixels, nan);
@@ -56,10 +58,11 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
         column_weight[x] += w;
         uint32_t code = fixed.left_code[fixed.index(x, row)];
         double* sums = &vertical[static_cast<size_t>(x) * levels];
-        for (int d = 0; d < levels; ++d) {
+        for (int k = 0; k < levels; ++k) {
+          int right_x = x - offset - k;
           int cost = static_cast<int>(config.census_count);
-          if (x - d >= 0) cost = __builtin_popcount(code ^ fixed.right_code[fixed.index(x - d, row)]);
-          sums[d] += w * cost;
+          if (right_x >= 0) cost = __builtin_popcount(code ^ fixed.right_code[fixed.index(right_x, row)]);
+          sums[k] += w * cost;
         }
       }
     }
@@ -78,53 +81,57 @@ DoubleResult run_double(const Config& config, const FrameResult& fixed) {
       }
     }
 
-    // Winner, uniqueness, margin and refinement
+    // Winner, uniqueness, margin and refinement over window indices k, disparity o + k
     for (int x = 0; x < width; ++x) {
       const double* h = &horizontal[static_cast<size_t>(x) * levels];
-      int dmax = std::min(levels - 1, x);
+      int kmax = std::min(levels - 1, x - offset);
+      if (kmax < 0) continue;
       int best = 0;
-      for (int d = 1; d <= dmax; ++d) {
-        if (h[d] < h[best]) best = d;
+      for (int k = 1; k <= kmax; ++k) {
+        if (h[k] < h[best]) best = k;
       }
       bool has_second = false;
       double c2 = 0.0;
-      for (int d = 0; d <= dmax; ++d) {
-        if (std::abs(d - best) < 2) continue;
-        if (!has_second || h[d] < c2) c2 = h[d];
+      for (int k = 0; k <= kmax; ++k) {
+        if (std::abs(k - best) < 2) continue;
+        if (!has_second || h[k] < c2) c2 = h[k];
         has_second = true;
       }
       double c1 = h[best];
       unique_fail[x] = config.uniqueness != 0 && has_second && 256.0 * c1 >= (256.0 - config.uniqueness) * c2;
       // Margin test on this model's own total weight
       margin_fail[x] = has_second && 512.0 * (c2 - c1) < config.margin_floor * total_weight[x];
-      double value = best;
-      if (config.refine_enable && best > 0 && best < dmax) {
+      double value = offset + best;
+      if (config.refine_enable && best > 0 && best < kmax) {
         double den = h[best - 1] + h[best + 1] - 2.0 * c1;
         value += (h[best - 1] - h[best + 1]) / (2.0 * den);
       }
       refined[x] = value;
-      out.winner[fixed.index(x, y)] = best;
+      out.winner[fixed.index(x, y)] = offset + best;
     }
 
-    // Right view
+    // Right view over left pixels xr + o + k. Right pixels past W - 1 - o have none.
     for (int xr = 0; xr < width; ++xr) {
-      int top = std::min(levels - 1, width - 1 - xr);
+      int top = std::min(levels - 1, width - 1 - offset - xr);
+      right_disparity[xr] = -1;
+      if (top < 0) continue;
       int best = 0;
       // Exact normalization by the total weight of each left pixel
-      double best_cost = horizontal[static_cast<size_t>(xr) * levels] / total_weight[xr];
-      for (int d = 1; d <= top; ++d) {
-        double cost = horizontal[static_cast<size_t>(xr + d) * levels + d] / total_weight[xr + d];
+      double best_cost = horizontal[static_cast<size_t>(xr + offset) * levels] / total_weight[xr + offset];
+      for (int k = 1; k <= top; ++k) {
+        double cost = horizontal[static_cast<size_t>(xr + offset + k) * levels + k] / total_weight[xr + offset + k];
         if (cost < best_cost) {
-          best = d;
+          best = k;
           best_cost = cost;
         }
       }
-      right_disparity[xr] = best;
+      right_disparity[xr] = offset + best;
     }
 
     for (int x = 0; x < width; ++x) {
       size_t i = fixed.index(x, y);
       int d1 = out.winner[i];
+      if (d1 < 0) continue;
       size_t matched = fixed.index(x - d1, y);
       bool lr_fail = config.lr_enable && static_cast<uint32_t>(std::abs(d1 - right_disparity[x - d1])) > config.lr_threshold;
       bool invalid = unique_fail[x] || margin_fail[x] || fixed.left_invalid[i] || fixed.right_invalid[matched] || lr_fail;

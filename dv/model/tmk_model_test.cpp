@@ -89,7 +89,7 @@ void test_config_reset() {
       {tmk::reg::kMeshRStride, 704}, {tmk::reg::kOutDispStride, 2560}, {tmk::reg::kOutConfStride, 1280},
       {tmk::reg::kCensusCount, 6},   {tmk::reg::kWeightShift, 1},    {tmk::reg::kUniqueness, 0x10},
       {tmk::reg::kLrCtrl, 0x101},    {tmk::reg::kPostCtrl, 0x3},     {tmk::reg::kConfCtrl, 0},
-      {tmk::reg::kSgmCtrl, tmk::kSgmCtrlReset},
+      {tmk::reg::kSgmCtrl, tmk::kSgmCtrlReset}, {tmk::reg::kSearchOffset, 0},
       {tmk::reg::kCensusPoint0, 0xD0E}, {tmk::reg::kCensusPoint0 + 12, 0x003},
       {tmk::reg::kCensusPoint0 + 20, 0x302}, {tmk::reg::kCensusPoint0 + 24, 0},
   };
@@ -114,7 +114,7 @@ void test_config_reset() {
   CHECK(config.read_register(tmk::reg::kWeightTable0 + 12, value));
   CHECK_EQ(value, 0x00777777);
   CHECK_EQ(tmk::kSgmCtrlReset, 0x00020000);
-  CHECK_EQ(tmk::kIdValue, 0x544D4B11);
+  CHECK_EQ(tmk::kIdValue, 0x544D4B12);
   CHECK(!config.sgm_enable);
   CHECK_EQ(config.sgm_p1, 0);
   CHECK_EQ(config.sgm_p2, 2);
@@ -128,7 +128,14 @@ void test_config_reset() {
   CHECK(!config.sgm_enable);
   CHECK_EQ(config.sgm_p1, 4);
   CHECK_EQ(config.sgm_p2, 3);
-  CHECK(!config.write_register(0x094, 1));
+  CHECK_EQ(config.search_offset, 0);
+  CHECK(config.write_register(tmk::reg::kSearchOffset, 0xFFFFFFFF));
+  CHECK_EQ(config.search_offset, 255);
+  CHECK(config.read_register(tmk::reg::kSearchOffset, value));
+  CHECK_EQ(value, 0xFF);
+  CHECK(config.write_register(tmk::reg::kSearchOffset, 0x12345680));
+  CHECK_EQ(config.search_offset, 0x80);
+  CHECK(!config.write_register(0x098, 1));
   CHECK(!config.write_register(0x160, 1));
   CHECK(!config.read_register(0x0FC, value));
 }

@@ -385,8 +385,9 @@ Scene build_scene(const SceneParams& params) {
   return scene;
 }
 
-// One source plane of one camera through its lens
-void render_view(const Scene& scene, const LensModel& lens, bool right_view, int supersample,
+// One source plane of one camera through its lens. The rectified view is read
+// `shift` columns further on, which adds shift to every disparity of a right view.
+void render_view(const Scene& scene, const LensModel& lens, bool right_view, int supersample, int shift,
                  Image8& luma, Image8& chroma) {
   int width = luma.width;
   int height = luma.height;
@@ -402,6 +403,7 @@ void render_view(const Scene& scene, const LensModel& lens, bool right_view, int
           double x = 0.0;
           double y = 0.0;
           lens.invert(su, sv, x, y);
+          if (shift != 0) x += shift;
           double yuv[3];
           colour_to_yuv(view_colour(scene, right_view, x, y), yuv);
           sum += yuv[0];
@@ -423,6 +425,7 @@ void render_view(const Scene& scene, const LensModel& lens, bool right_view, int
           double x = 0.0;
           double y = 0.0;
           lens.invert(su, sv, x, y);
+          if (shift != 0) x += shift;
           double yuv[3];
           colour_to_yuv(view_colour(scene, right_view, x, y), yuv);
           sum_u += yuv[1];
@@ -597,6 +600,7 @@ StereoFrame render_scene(const SceneParams& params) {
   if (params.levels < 16 || params.supersample < 1) {
     throw std::invalid_argument("scene needs at least 16 levels and one sample");
   }
+  if (params.disparity_base < 0) throw std::invalid_argument("disparity base below 0");
   Scene scene = build_scene(params);
   StereoFrame frame;
   frame.width = params.width;
@@ -613,14 +617,16 @@ StereoFrame render_scene(const SceneParams& params) {
                                   params.vertical_shift);
   LensModel right_lens = make_lens(params.right_mesh, params.width, params.height, true,
                                    params.vertical_shift);
-  render_view(scene, left_lens, false, params.supersample, frame.left_y, frame.left_uv);
-  render_view(scene, right_lens, true, params.supersample, frame.right_y, frame.right_uv);
+  render_view(scene, left_lens, false, params.supersample, 0, frame.left_y, frame.left_uv);
+  render_view(scene, right_lens, true, params.supersample, params.disparity_base, frame.right_y, frame.right_uv);
   frame.left_mesh = make_mesh(params.left_mesh, left_lens, params.width, params.height,
                               params.seed);
   frame.right_mesh = make_mesh(params.right_mesh, right_lens, params.width, params.height,
                                params.seed + 1);
 
-  // Ground truth and occlusion
+  // Ground truth and occlusion. The surfaces keep the disparities of the unshifted
+  // scene, so the cover test works in its right coordinates.
+  const int base = params.disparity_base;
   size_t pixels = static_cast<size_t>(params.width) * params.height;
   frame.truth_disparity.assign(pixels, 0.0);
   frame.occluded.assign(pixels, 0);
@@ -630,10 +636,10 @@ StereoFrame render_scene(const SceneParams& params) {
       double disparity = 0.0;
       left_visible(scene, x, y, index, disparity);
       size_t offset = static_cast<size_t>(y) * params.width + x;
-      frame.truth_disparity[offset] = disparity;
+      frame.truth_disparity[offset] = base != 0 ? disparity + base : disparity;
 
       double right_x = x - disparity;
-      bool occluded = right_x < 0.0;
+      bool occluded = right_x - base < 0.0;
       if (!occluded) {
         int right_index = -1;
         double left_x = 0.0;
@@ -722,7 +728,7 @@ bool parse_mesh_kind(const std::string& text, MeshKind& kind) {
   return false;
 }
 
-std::vector<SceneParams> accuracy_scenes() {
+std::vector<SceneParams> accuracy_scenes(int disparity_base) {
   const SceneKind kinds[] = {SceneKind::kSlanted, SceneKind::kSteps, SceneKind::kPeriodic, SceneKind::kFlat};
   std::vector<SceneParams> scenes;
   for (SceneKind kind : kinds) {
@@ -732,6 +738,7 @@ std::vector<SceneParams> accuracy_scenes() {
     params.levels = 64;
     params.kind = kind;
     params.seed = kAccuracySceneSeed + scenes.size();
+    params.disparity_base = disparity_base;
     scenes.push_back(params);
   }
   return scenes;
@@ -772,7 +779,7 @@ bool same_scene(const SceneParams& first, const SceneParams& second) {
   return first.width == second.width && first.height == second.height && first.levels == second.levels &&
          first.kind == second.kind && first.left_mesh == second.left_mesh && first.right_mesh == second.right_mesh &&
          first.seed == second.seed && first.supersample == second.supersample &&
-         (!vertical || first.vertical_shift == second.vertical_shift);
+         first.disparity_base == second.disparity_base && (!vertical || first.vertical_shift == second.vertical_shift);
 }
 
 }  // namespace tmk

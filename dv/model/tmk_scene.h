@@ -84,9 +84,10 @@ StereoFrame render_scene(const SceneParams& params);
 
 // Scene set of the accuracy target: slanted, steps, periodic and flat at 320x240
 // with 64 levels and identity meshes. Scene k is rendered from seed
-// kAccuracySceneSeed + k, which is what the harness draws for test seed 1.
+// kAccuracySceneSeed + k, which is what the harness draws for test seed 1. A nonzero
+// disparity base renders the same scenes with every disparity that much larger.
 constexpr uint64_t kAccuracySceneSeed = 1000;
-std::vector<SceneParams> accuracy_scenes();
+std::vector<SceneParams> accuracy_scenes(int disparity_base = 0);
 bool same_scene(const SceneParams& first, const SceneParams& second);
 
 // Scene set for choosing register values, kept apart from the accuracy scene set.
