@@ -7,7 +7,8 @@ module tb_sel;
   import "DPI-C" function void tb_sel_model_frame(
     input int width,
     input int height,
-    input int levels
+    input int levels,
+    input int offset
   );
   import "DPI-C" function int tb_sel_model_total_weight();
   import "DPI-C" function void tb_sel_model_cost(
@@ -37,7 +38,8 @@ module tb_sel;
     output int margin_fail,
     output int has_second,
     output int best,
-    output int second
+    output int second,
+    output int has_candidate
   );
   import "DPI-C" function int tb_sel_model_right(
     input int xr,
@@ -1021,7 +1023,9 @@ module tb_sel;
     int has_second;
     int best;
     int second;
+    int has_candidate;
     int dmax;
+    int index;
     if (tb_sel_model_left(
             x,
             y,
@@ -1036,7 +1040,8 @@ module tb_sel;
             margin_fail,
             has_second,
             best,
-            second
+            second,
+            has_candidate
         ) != 0) begin
       $error("MISMATCH reference model refused pixel (%0d, %0d)", x, y);
       sgm_model_errors++;
@@ -1046,6 +1051,20 @@ module tb_sel;
     res.d1 = FullDispWidth'(winner);
     res.conf = ConfWidth'(confidence);
     res.invalid = unique_fail != 0 || margin_fail != 0 || inv_left[y*width+x];
+    // The model marks a pixel without a candidate by its invalid codes, and the
+    // result stream carries it invalid at disparity o with confidence 0
+    if (has_candidate == 0) begin
+      if (disparity != int'(DispInvalid) || winner != int'(DispInvalid) || confidence != 0 ||
+          x >= offset) begin
+        $error("reference model: pixel (%0d, %0d) without a candidate as %0h %0h %0d", x, y,
+               disparity, winner, confidence);
+        sgm_model_errors++;
+        errors++;
+      end
+      res.disp = OutDispWidth'(16 * offset);
+      res.d1 = FullDispWidth'(offset);
+      res.invalid = 1'b1;
+    end
     res.x = coord_t'(x);
     res.y = coord_t'(y);
     res.frame_last = (x == width - 1) && (y == height - 1);
@@ -1061,7 +1080,10 @@ module tb_sel;
       errors++;
     end
 
-    dmax = min2(ndisp - 1, x);
+    // Cover counts by window index
+    dmax  = min2(ndisp - 1, x - offset);
+    index = winner - offset;
+    if (has_candidate == 0) return res;
     begin
       bit all_equal;
       bit at_bound;
@@ -1081,10 +1103,10 @@ module tb_sel;
       if (masked_low) sgm_hits[SgmCoverMaskedLow]++;
     end
     if (best == SgmBoundValue) sgm_hits[SgmCoverBestAtBound]++;
-    if (winner == 0 && dmax > 0) sgm_hits[SgmCoverWinnerAtZero]++;
-    if (winner == ndisp - 1) sgm_hits[SgmCoverWinnerAtTop]++;
-    if (winner == x && x > 0 && x < ndisp - 1) sgm_hits[SgmCoverWinnerAtEdge]++;
-    if (winner < dmax && cost_at(x, y, winner + 1) == longint'(best)) begin
+    if (index == 0 && dmax > 0) sgm_hits[SgmCoverWinnerAtZero]++;
+    if (index == ndisp - 1) sgm_hits[SgmCoverWinnerAtTop]++;
+    if (index == x - offset && index > 0 && index < ndisp - 1) sgm_hits[SgmCoverWinnerAtEdge]++;
+    if (index < dmax && cost_at(x, y, index + 1) == longint'(best)) begin
       sgm_hits[SgmCoverWinnerTie]++;
     end
     if (has_second == 0) sgm_hits[SgmCoverSecondAbsent]++;
@@ -1099,7 +1121,7 @@ module tb_sel;
       sgm_hits[SgmCoverMarginEqual]++;
     end
     if (margin_fail != 0 && ratio != 0 && unique_fail == 0) sgm_hits[SgmCoverMarginOnly]++;
-    if (refine && winner > 0 && winner < dmax) begin
+    if (refine && index > 0 && index < dmax) begin
       sgm_hits[SgmCoverRefined]++;
       if (disparity - 16 * winner == 8 || 16 * winner - disparity == 8) begin
         sgm_hits[SgmCoverRefineEdgeHigh]++;
@@ -1125,6 +1147,17 @@ module tb_sel;
     disparity = tb_sel_model_right(xr, y);
     res.disp = FullDispWidth'(disparity);
     res.inv_right = inv_right[y*width+xr];
+    // An unreached right pixel leaves invalid at disparity o
+    if (xr >= width - offset) begin
+      if (disparity != int'(DispInvalid)) begin
+        $error("reference model: unreached right pixel (%0d, %0d) with disparity %0d", xr, y,
+               disparity);
+        sgm_model_errors++;
+        errors++;
+      end
+      res.disp = FullDispWidth'(offset);
+      res.inv_right = 1'b1;
+    end
     res.x = coord_t'(xr);
     res.y = coord_t'(y);
     res.frame_last = (xr == width - 1) && (y == height - 1);
@@ -1139,18 +1172,20 @@ module tb_sel;
       errors++;
     end
 
-    limit  = min2(ndisp - 1, width - 1 - xr);
-    lowest = cost_at(xr, y, 0);
+    // Cover counts by window index k, left pixel xr + o + k
+    if (xr >= width - offset) return res;
+    limit  = min2(ndisp - 1, width - 1 - offset - xr);
+    lowest = cost_at(xr + offset, y, 0);
     for (int d = 1; d <= limit; d++) begin
-      if (cost_at(xr + d, y, d) < lowest) lowest = cost_at(xr + d, y, d);
+      if (cost_at(xr + offset + d, y, d) < lowest) lowest = cost_at(xr + offset + d, y, d);
     end
     at_lowest = 0;
     for (int d = 0; d <= limit; d++) begin
-      if (cost_at(xr + d, y, d) == lowest) at_lowest++;
+      if (cost_at(xr + offset + d, y, d) == lowest) at_lowest++;
     end
     if (at_lowest > 1) sgm_hits[SgmCoverRightTie]++;
     if (limit < ndisp - 1) sgm_hits[SgmCoverRightCut]++;
-    if (disparity == ndisp - 1) sgm_hits[SgmCoverRightTop]++;
+    if (disparity == offset + ndisp - 1) sgm_hits[SgmCoverRightTop]++;
     return res;
   endfunction
 
@@ -1190,7 +1225,7 @@ module tb_sel;
       endcase
       if (value > sgm_census_count) value = sgm_census_count;
       if (value < 0) value = 0;
-      if (d > x) value = sgm_census_count;
+      if (d > x - offset) value = sgm_census_count;
       tb_sel_model_cost((y * width + x) * ndisp + d, value);
     end
   endtask
@@ -1201,8 +1236,10 @@ module tb_sel;
     int dmax;
     int centre;
     int unsigned level;
-    base   = (y * width + x) * ndisp;
-    dmax   = min2(ndisp - 1, x);
+    base = (y * width + x) * ndisp;
+    dmax = min2(ndisp - 1, x - offset);
+    // A pixel without a candidate keeps its path sums
+    if (dmax < 0) return;
     centre = $urandom_range(dmax, 0);
     case (pattern)
       SgmRandom: begin
@@ -1312,8 +1349,6 @@ module tb_sel;
   task automatic build_sgm_frame(int w, int h, int d, int unsigned r, int unsigned f, bit refine_on,
                                  int conf_gain, int pattern_weight);
     int base_truth;
-    // The DPI model of these frames knows no search offset
-    offset = 0;
     sgm_mode = 1'b1;
     width = w;
     height = h;
@@ -1340,7 +1375,7 @@ module tb_sel;
     weight = new[w * h];
     inv_right = new[w * h];
 
-    tb_sel_model_frame(w, h, d);
+    tb_sel_model_frame(w, h, d, offset);
     base_truth = $urandom_range(ndisp - 1, 0);
     for (int y = 0; y < h; y++) begin
       for (int x = 0; x < w; x++) begin
@@ -1651,6 +1686,27 @@ module tb_sel;
     run_sgm_frame("sgm_after_abort", 48, 2, 64, 12, 5, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
     run_sgm_reset("sgm_reset_mid_frame");
     run_sgm_frame("sgm_after_reset", 64, 3, 96, 30, 0, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
+    // Search offset on path sums of the reference model
+    offset = 16;
+    run_sgm_frame("sgm_offset_16_full_rate", 272, 3, 128, 0, 0, 1'b1, 0, 30, PaceFull, PaceFull,
+                  1'b1);
+    offset = 1;
+    run_sgm_frame("sgm_offset_1", 160, 3, 128, 16, 2, 1'b1, 1, 50, PaceRandom, PaceRandom, 1'b0);
+    offset = 127;
+    run_sgm_frame("sgm_offset_127", 200, 3, 128, 0, 4, 1'b1, 2, 50, PaceFull, PaceRandom, 1'b0);
+    offset = 128;
+    run_sgm_frame("sgm_offset_128_full_rate", 288, 3, 128, 20, 0, 1'b1, 3, 40, PaceFull, PaceFull,
+                  1'b1);
+    offset = 240;
+    run_sgm_frame("sgm_offset_240_d16", 272, 3, 16, 10, 1, 1'b1, 1, 60, PaceRandom, PaceRandom,
+                  1'b0);
+    offset = 160;
+    run_sgm_frame("sgm_offset_160_d64", 240, 3, 64, 0, 3, 1'b1, 2, 60, PaceRandom, PaceRandom,
+                  1'b0);
+    offset = 100;
+    run_sgm_frame("sgm_width_below_offset", 64, 3, 48, 16, 0, 1'b1, 1, 60, PaceRandom, PaceFull,
+                  1'b0);
+    offset = 0;
     margin_floor = 0;
     run_frame("asw_after_sgm", 64, 3, 64, 20, 1'b1, 1, 60, PaceRandom, PaceRandom, 1'b0);
 

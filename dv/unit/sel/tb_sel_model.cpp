@@ -13,6 +13,7 @@ namespace {
 int frame_width = 0;
 int frame_height = 0;
 int frame_levels = 0;
+int frame_offset = 0;
 std::vector<uint8_t> frame_cost;
 std::vector<uint16_t> frame_sum;
 int right_row = -1;
@@ -22,10 +23,12 @@ size_t pixel_base(int x, int y) { return (static_cast<size_t>(y) * frame_width +
 
 }  // namespace
 
-extern "C" void tb_sel_model_frame(int width, int height, int levels) {
+// Costs and sums are held by window index k, disparity offset + k
+extern "C" void tb_sel_model_frame(int width, int height, int levels, int offset) {
   frame_width = width;
   frame_height = height;
   frame_levels = levels;
+  frame_offset = offset;
   frame_cost.assign(static_cast<size_t>(width) * height * levels, 0);
   frame_sum.assign(frame_cost.size(), 0);
   right_row = -1;
@@ -59,12 +62,14 @@ extern "C" void tb_sel_model_set_sum(int index, int value) {
 }
 
 // Left result of pixel (x, y) on S with the total weight of SGM mode. Zero when
-// the model selected, one when it refused the sums.
+// the model selected, one when it refused the sums. A pixel without a candidate
+// gives has_candidate 0 and the model's disparity and winner for it.
 extern "C" int tb_sel_model_left(int x, int y, int ratio, int floor, int refine, int gain, int* disparity,
                                  int* winner, int* confidence, int* unique_fail, int* margin_fail,
-                                 int* has_second, int* best, int* second) {
+                                 int* has_second, int* best, int* second, int* has_candidate) {
   tmk::Config config;
   config.sgm_enable = true;
+  config.search_offset = static_cast<uint32_t>(frame_offset);
   config.uniqueness = static_cast<uint32_t>(ratio);
   config.margin_floor = static_cast<uint32_t>(floor);
   config.refine_enable = refine != 0;
@@ -72,9 +77,10 @@ extern "C" int tb_sel_model_left(int x, int y, int ratio, int floor, int refine,
   std::vector<uint64_t> sums(frame_levels);
   const size_t base = pixel_base(x, y);
   for (int d = 0; d < frame_levels; ++d) sums[d] = frame_sum.at(base + d);
-  const int dmax = std::min(frame_levels - 1, x);
+  const int kmax = std::min(frame_levels - 1, x - frame_offset);
   try {
-    tmk::Selection selection = tmk::select_disparity(config, sums.data(), dmax, tmk::kSgmTotalWeight);
+    tmk::Selection selection = tmk::select_disparity(config, sums.data(), kmax, tmk::kSgmTotalWeight);
+    *has_candidate = selection.has_candidate;
     *disparity = selection.disparity;
     *winner = selection.winner;
     *confidence = selection.confidence;
@@ -90,7 +96,8 @@ extern "C" int tb_sel_model_left(int x, int y, int ratio, int floor, int refine,
   return 0;
 }
 
-// Right disparity of right pixel (xr, y), normalized by the total weight of SGM mode
+// Right disparity of right pixel (xr, y), normalized by the total weight of SGM
+// mode, or the model's kNoDisparity for a right pixel that no left pixel reaches
 extern "C" int tb_sel_model_right(int xr, int y) {
   if (right_row != y) {
     std::vector<uint64_t> normalized(static_cast<size_t>(frame_width) * frame_levels);
@@ -102,7 +109,7 @@ extern "C" int tb_sel_model_right(int xr, int y) {
       }
     }
     right_disparity.assign(frame_width, 0);
-    tmk::right_view(normalized.data(), frame_width, frame_levels, right_disparity.data());
+    tmk::right_view(normalized.data(), frame_width, frame_levels, right_disparity.data(), frame_offset);
     right_row = y;
   }
   return right_disparity.at(static_cast<size_t>(xr));
