@@ -7,7 +7,8 @@ module tb_sel;
   import "DPI-C" function void tb_sel_model_frame(
     input int width,
     input int height,
-    input int levels
+    input int levels,
+    input int offset
   );
   import "DPI-C" function int tb_sel_model_total_weight();
   import "DPI-C" function void tb_sel_model_cost(
@@ -37,7 +38,8 @@ module tb_sel;
     output int margin_fail,
     output int has_second,
     output int best,
-    output int second
+    output int second,
+    output int has_candidate
   );
   import "DPI-C" function int tb_sel_model_right(
     input int xr,
@@ -108,6 +110,8 @@ module tb_sel;
   int width;
   int height;
   int ndisp;
+  // Search offset o of the frame, the window runs from o to o + ndisp - 1
+  int offset = 0;
   int unsigned ratio;
   int unsigned margin_floor = 0;
   bit refine;
@@ -128,9 +132,18 @@ module tb_sel;
   longint input_stalls = 0;
   int left_seen = 0;
   int right_seen = 0;
+  // Raster position of the next right result and the unreached ones of its row
+  int right_next_x = 0;
+  int right_next_y = 0;
+  int right_unreached = 0;
 
+  // The testbench holds costs by window index k, so H at disparity d is at k = d - o
   function automatic longint cost_at(int x, int y, int d);
     return longint'(cost[(y*width+x)*ndisp+d]);
+  endfunction
+
+  function automatic longint h_at(int x, int y, int d);
+    return cost_at(x, y, d - offset);
   endfunction
 
   // Normalized cost of the right view
@@ -148,6 +161,10 @@ module tb_sel;
     while ((longint'(1) << (exponent + 1)) <= total) exponent++;
     reciprocal = (longint'(1) << (exponent + 9)) / total;
     return (cost_at(x, y, d) * reciprocal) >> exponent;
+  endfunction
+
+  function automatic longint hn_at(int x, int y, int d);
+    return norm_at(x, y, d - offset);
   endfunction
 
   function automatic int min2(int a, int b);
@@ -184,14 +201,23 @@ module tb_sel;
     CoverNormChanges,
     CoverWeightZero,
     CoverWeightPower,
+    CoverNoCandidate,
+    CoverOffsetWinnerLow,
+    CoverOffsetWinnerTop,
+    CoverOffsetCut,
+    CoverOffsetRefined,
+    CoverRightUnreached,
+    CoverRowUnreached,
     CoverPoints
   } cover_e;
 
   int unsigned hits[CoverPoints];
 
-  // Behavioural model, written from the selection and right-view rules
+  // Behavioural model, written from the selection and right-view rules in
+  // whole disparities d = o + k
   function automatic tmk_left_res_t model_left(int x, int y);
     tmk_left_res_t res;
+    int dlow;
     int dmax;
     int d1;
     longint c1;
@@ -203,21 +229,36 @@ module tb_sel;
     longint floor_weight;
     int disp;
     int conf;
-    dmax = min2(ndisp - 1, x);
-    d1   = 0;
-    c1   = cost_at(x, y, 0);
-    for (int d = 1; d <= dmax; d++) begin
-      if (cost_at(x, y, d) < c1) begin
+    res.x = coord_t'(x);
+    res.y = coord_t'(y);
+    res.frame_last = (x == width - 1) && (y == height - 1);
+
+    // No candidate: invalid at disparity o, confidence 0
+    if (x < offset) begin
+      hits[CoverNoCandidate]++;
+      res.disp = OutDispWidth'(16 * offset);
+      res.d1 = FullDispWidth'(offset);
+      res.conf = '0;
+      res.invalid = 1'b1;
+      return res;
+    end
+
+    dlow = offset;
+    dmax = min2(offset + ndisp - 1, x);
+    d1   = dlow;
+    c1   = h_at(x, y, dlow);
+    for (int d = dlow + 1; d <= dmax; d++) begin
+      if (h_at(x, y, d) < c1) begin
         d1 = d;
-        c1 = cost_at(x, y, d);
+        c1 = h_at(x, y, d);
       end
     end
     exists = 1'b0;
     c2 = 0;
-    for (int d = 0; d <= dmax; d++) begin
-      if ((d - d1 >= 2 || d1 - d >= 2) && (!exists || cost_at(x, y, d) < c2)) begin
+    for (int d = dlow; d <= dmax; d++) begin
+      if ((d - d1 >= 2 || d1 - d >= 2) && (!exists || h_at(x, y, d) < c2)) begin
         exists = 1'b1;
-        c2 = cost_at(x, y, d);
+        c2 = h_at(x, y, d);
       end
     end
     fail = ratio != 0 && exists && (256 * c1 >= (256 - longint'(ratio)) * c2);
@@ -240,21 +281,25 @@ module tb_sel;
     if (exists && margin_floor == 255 && weight[y*width+x] == TotalWeightBound) begin
       hits[CoverMarginWeightMax]++;
     end
-    if (d1 == 0 && dmax > 0) hits[CoverWinnerAtZero]++;
-    if (d1 == dmax && dmax > 0) hits[CoverWinnerAtMax]++;
-    if (d1 < dmax && cost_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
-    if (refine && d1 > 0 && d1 < dmax) begin
+    if (d1 == dlow && dmax > dlow) hits[CoverWinnerAtZero]++;
+    if (d1 == dmax && dmax > dlow) hits[CoverWinnerAtMax]++;
+    if (d1 < dmax && h_at(x, y, d1 + 1) == c1) hits[CoverWinnerTie]++;
+    if (offset != 0 && d1 == dlow && dmax > dlow) hits[CoverOffsetWinnerLow]++;
+    if (offset != 0 && d1 == offset + ndisp - 1) hits[CoverOffsetWinnerTop]++;
+    if (offset != 0 && dmax < offset + ndisp - 1) hits[CoverOffsetCut]++;
+    if (refine && d1 > dlow && d1 < dmax) begin
       longint cm;
       longint cp;
       longint num;
       longint den;
       longint magnitude;
-      cm = cost_at(x, y, d1 - 1);
-      cp = cost_at(x, y, d1 + 1);
+      cm = h_at(x, y, d1 - 1);
+      cp = h_at(x, y, d1 + 1);
       den = cm + cp - 2 * c1;
       num = cm - cp;
       magnitude = (16 * (num < 0 ? -num : num) + den) / (2 * den);
       hits[CoverRefined]++;
+      if (offset != 0) hits[CoverOffsetRefined]++;
       if (num < 0 && magnitude != 0) hits[CoverRefineNegative]++;
       if (magnitude == 8) hits[CoverRefineEdgeHigh]++;
       if (magnitude == 0) hits[CoverRefineEdgeLow]++;
@@ -273,12 +318,9 @@ module tb_sel;
       conf = (q > 255) ? 255 : int'(q);
     end
     res.disp = OutDispWidth'(disp);
-    res.d1 = DispWidth'(d1);
+    res.d1 = FullDispWidth'(d1);
     res.conf = ConfWidth'(conf);
     res.invalid = fail || margin_fail || inv_left[y*width+x];
-    res.x = coord_t'(x);
-    res.y = coord_t'(y);
-    res.frame_last = (x == width - 1) && (y == height - 1);
     return res;
   endfunction
 
@@ -286,29 +328,39 @@ module tb_sel;
     tmk_right_res_t res;
     int best;
     int limit;
-    limit = min2(ndisp - 1, width - 1 - xr);
-    best  = 0;
-    for (int d = 1; d <= limit; d++) begin
-      if (norm_at(xr + d, y, d) < norm_at(xr + best, y, best)) begin
-        best = d;
-      end else if (norm_at(xr + d, y, d) == norm_at(xr + best, y, best)) begin
-        hits[CoverRightTie]++;
-      end
-    end
-    if (limit < ndisp - 1) hits[CoverRightCut]++;
-    begin
-      int raw;
-      raw = 0;
-      for (int d = 1; d <= limit; d++) begin
-        if (cost_at(xr + d, y, d) < cost_at(xr + raw, y, raw)) raw = d;
-      end
-      if (raw != best) hits[CoverNormChanges]++;
-    end
-    res.disp = DispWidth'(best);
-    res.inv_right = inv_right[y*width+xr];
     res.x = coord_t'(xr);
     res.y = coord_t'(y);
     res.frame_last = (xr == width - 1) && (y == height - 1);
+
+    // Right pixels W - o to W - 1 are reached by no left pixel: invalid at disparity o
+    if (xr > width - 1 - offset) begin
+      hits[CoverRightUnreached]++;
+      if (xr == 0) hits[CoverRowUnreached]++;
+      res.disp = FullDispWidth'(offset);
+      res.inv_right = 1'b1;
+      return res;
+    end
+
+    limit = min2(offset + ndisp - 1, width - 1 - xr);
+    best  = offset;
+    for (int d = offset + 1; d <= limit; d++) begin
+      if (hn_at(xr + d, y, d) < hn_at(xr + best, y, best)) begin
+        best = d;
+      end else if (hn_at(xr + d, y, d) == hn_at(xr + best, y, best)) begin
+        hits[CoverRightTie]++;
+      end
+    end
+    if (limit < offset + ndisp - 1) hits[CoverRightCut]++;
+    begin
+      int raw;
+      raw = offset;
+      for (int d = offset + 1; d <= limit; d++) begin
+        if (h_at(xr + d, y, d) < h_at(xr + raw, y, raw)) raw = d;
+      end
+      if (raw != best) hits[CoverNormChanges]++;
+    end
+    res.disp = FullDispWidth'(best);
+    res.inv_right = inv_right[y*width+xr];
     return res;
   endfunction
 
@@ -323,7 +375,9 @@ module tb_sel;
     int centre;
     int unsigned level;
     base = (y * width + x) * ndisp;
-    dmax = min2(ndisp - 1, x);
+    // Top window index of the candidates, negative for a pixel without one
+    dmax = min2(ndisp - 1, x - offset);
+    if (dmax < 0) pattern = PatternRandom;
     for (int d = 0; d < ndisp; d++) begin
       cost[base+d] = random_cost(Bound);
     end
@@ -448,7 +502,12 @@ module tb_sel;
           item.x = coord_t'(x);
           item.y = coord_t'(y);
           item.inv_left = inv_left[y*width+x];
-          item.inv_right = inv_right[y*width+x];
+          // The side path brings IR of right pixel x - o, and nothing defined for x < o
+          if (x >= offset) begin
+            item.inv_right = inv_right[y*width+x-offset];
+          end else begin
+            item.inv_right = 1'($urandom_range(1, 0));
+          end
           item.frame_last = (x == width - 1) && (y == height - 1);
           groups.push_back(item);
         end
@@ -478,7 +537,7 @@ module tb_sel;
     weight[y*width+x] = total;
     inv_left[y*width+x] = 1'b0;
     res = model_left(x, y);
-    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+    if (res.d1 != FullDispWidth'(offset + d1) || res.invalid != want_fail) begin
       $error(
           "directed case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
           x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
@@ -492,6 +551,7 @@ module tb_sel;
     value.width = coord_t'(width);
     value.height = coord_t'(height);
     value.ndisp = (DispWidth + 1)'(ndisp);
+    value.search_offset = OffsetWidth'(offset);
     value.uniqueness = 8'(ratio);
     value.margin_floor = MarginFloorWidth'(margin_floor);
     value.refine_enable = refine;
@@ -561,11 +621,24 @@ module tb_sel;
   // Monitors
   always @(posedge clk) begin
     if (frame_start) begin
-      left_seen  <= 0;
+      left_seen <= 0;
       right_seen <= 0;
+      right_next_x <= 0;
+      right_next_y <= 0;
+      right_unreached <= 0;
     end
     if (rst_n && left_valid && left_ready) begin
       left_seen <= left_seen + 1;
+      if (int'(left.d1) < offset || int'(left.d1) > offset + ndisp - 1 ||
+          int'(left.disp) > 16 * (offset + ndisp - 1) || int'(left.disp) < 16 * offset) begin
+        $error("MISMATCH left at (%0d, %0d): d1 %0d disp %0h outside the window from %0d", left.x,
+               left.y, left.d1, left.disp, offset);
+        errors <= errors + 1;
+      end
+      if (int'(left.x) < offset && (!left.invalid || left.conf != 0)) begin
+        $error("MISMATCH left at (%0d, %0d): no candidate but valid or confident", left.x, left.y);
+        errors <= errors + 1;
+      end
       if (expect_left.size() == 0) begin
         $error("MISMATCH left result beyond the expected count: %p", left);
         errors <= errors + 1;
@@ -580,6 +653,37 @@ module tb_sel;
     end
     if (rst_n && right_valid && right_ready) begin
       right_seen <= right_seen + 1;
+      // W results a row in raster order, the last o of them invalid at disparity o
+      if (int'(right.x) != right_next_x || int'(right.y) != right_next_y) begin
+        $error("MISMATCH right (%0d, %0d) out of raster order, (%0d, %0d) was due", right.x,
+               right.y, right_next_x, right_next_y);
+        errors <= errors + 1;
+      end
+      if (int'(right.disp) < offset || int'(right.disp) > offset + ndisp - 1) begin
+        $error("MISMATCH right at (%0d, %0d): disparity %0d outside the window from %0d", right.x,
+               right.y, right.disp, offset);
+        errors <= errors + 1;
+      end
+      if (int'(right.x) >= width - offset && !right.inv_right) begin
+        $error("MISMATCH right at (%0d, %0d): unreached right pixel not invalid", right.x, right.y);
+        errors <= errors + 1;
+      end
+      if (int'(right.x) == width - 1) begin
+        int unreached;
+        unreached = right_unreached + int'(int'(right.x) >= width - offset);
+        if (unreached != min2(offset, width)) begin
+          $error("MISMATCH right row %0d: %0d unreached results, %0d expected", right.y, unreached,
+                 min2(offset, width));
+          errors <= errors + 1;
+        end
+        right_next_x <= 0;
+        right_next_y <= int'(right.y) + 1;
+        right_unreached <= 0;
+      end else begin
+        right_next_x <= int'(right.x) + 1;
+        right_next_y <= int'(right.y);
+        right_unreached <= right_unreached + int'(int'(right.x) >= width - offset);
+      end
       if (expect_right.size() == 0) begin
         $error("MISMATCH right result beyond the expected count: %p", right);
         errors <= errors + 1;
@@ -632,6 +736,12 @@ module tb_sel;
              right_seen, left_total, right_total);
       errors++;
     end
+    if (left_total != width * height || right_total != width * height || right_next_x != 0 ||
+        right_next_y != height) begin
+      $error("%s: right stream ended at (%0d, %0d), %0d results expected a plane", name,
+             right_next_x, right_next_y, width * height);
+      errors++;
+    end
     if (left_valid || right_valid) begin
       $error("%s: results left over after the frame", name);
       errors++;
@@ -640,8 +750,17 @@ module tb_sel;
       $error("%s: %0d input stalls at full rate", name, input_stalls);
       errors++;
     end
-    $display("%s: %0dx%0d ndisp %0d, %0d groups in %0d cycles, %0d input stalls", name, width,
-             height, ndisp, groups.size(), cycle - start_cycle, input_stalls);
+    $display("%s: %0dx%0d ndisp %0d offset %0d, %0d groups in %0d cycles, %0d input stalls", name,
+             width, height, ndisp, offset, groups.size(), cycle - start_cycle, input_stalls);
+  endtask
+
+  // A frame at search offset o, then back to o = 0
+  task automatic run_offset_frame(string name, int w, int h, int d, int o, int unsigned r,
+                                  bit refine_on, int conf_gain, int pattern_weight, pace_e inp,
+                                  pace_e outp, bit expect_full_rate);
+    offset = o;
+    run_frame(name, w, h, d, r, refine_on, conf_gain, pattern_weight, inp, outp, expect_full_rate);
+    offset = 0;
   endtask
 
   // Ties and exact limits of the uniqueness test on row 0, random pixels elsewhere
@@ -904,7 +1023,9 @@ module tb_sel;
     int has_second;
     int best;
     int second;
+    int has_candidate;
     int dmax;
+    int index;
     if (tb_sel_model_left(
             x,
             y,
@@ -919,16 +1040,31 @@ module tb_sel;
             margin_fail,
             has_second,
             best,
-            second
+            second,
+            has_candidate
         ) != 0) begin
       $error("MISMATCH reference model refused pixel (%0d, %0d)", x, y);
       sgm_model_errors++;
       errors++;
     end
     res.disp = OutDispWidth'(disparity);
-    res.d1 = DispWidth'(winner);
+    res.d1 = FullDispWidth'(winner);
     res.conf = ConfWidth'(confidence);
     res.invalid = unique_fail != 0 || margin_fail != 0 || inv_left[y*width+x];
+    // The model marks a pixel without a candidate by its invalid codes, and the
+    // result stream carries it invalid at disparity o with confidence 0
+    if (has_candidate == 0) begin
+      if (disparity != int'(DispInvalid) || winner != int'(DispInvalid) || confidence != 0 ||
+          x >= offset) begin
+        $error("reference model: pixel (%0d, %0d) without a candidate as %0h %0h %0d", x, y,
+               disparity, winner, confidence);
+        sgm_model_errors++;
+        errors++;
+      end
+      res.disp = OutDispWidth'(16 * offset);
+      res.d1 = FullDispWidth'(offset);
+      res.invalid = 1'b1;
+    end
     res.x = coord_t'(x);
     res.y = coord_t'(y);
     res.frame_last = (x == width - 1) && (y == height - 1);
@@ -944,7 +1080,10 @@ module tb_sel;
       errors++;
     end
 
-    dmax = min2(ndisp - 1, x);
+    // Cover counts by window index
+    dmax  = min2(ndisp - 1, x - offset);
+    index = winner - offset;
+    if (has_candidate == 0) return res;
     begin
       bit all_equal;
       bit at_bound;
@@ -964,10 +1103,10 @@ module tb_sel;
       if (masked_low) sgm_hits[SgmCoverMaskedLow]++;
     end
     if (best == SgmBoundValue) sgm_hits[SgmCoverBestAtBound]++;
-    if (winner == 0 && dmax > 0) sgm_hits[SgmCoverWinnerAtZero]++;
-    if (winner == ndisp - 1) sgm_hits[SgmCoverWinnerAtTop]++;
-    if (winner == x && x > 0 && x < ndisp - 1) sgm_hits[SgmCoverWinnerAtEdge]++;
-    if (winner < dmax && cost_at(x, y, winner + 1) == longint'(best)) begin
+    if (index == 0 && dmax > 0) sgm_hits[SgmCoverWinnerAtZero]++;
+    if (index == ndisp - 1) sgm_hits[SgmCoverWinnerAtTop]++;
+    if (index == x - offset && index > 0 && index < ndisp - 1) sgm_hits[SgmCoverWinnerAtEdge]++;
+    if (index < dmax && cost_at(x, y, index + 1) == longint'(best)) begin
       sgm_hits[SgmCoverWinnerTie]++;
     end
     if (has_second == 0) sgm_hits[SgmCoverSecondAbsent]++;
@@ -982,7 +1121,7 @@ module tb_sel;
       sgm_hits[SgmCoverMarginEqual]++;
     end
     if (margin_fail != 0 && ratio != 0 && unique_fail == 0) sgm_hits[SgmCoverMarginOnly]++;
-    if (refine && winner > 0 && winner < dmax) begin
+    if (refine && index > 0 && index < dmax) begin
       sgm_hits[SgmCoverRefined]++;
       if (disparity - 16 * winner == 8 || 16 * winner - disparity == 8) begin
         sgm_hits[SgmCoverRefineEdgeHigh]++;
@@ -1006,8 +1145,19 @@ module tb_sel;
     longint lowest;
     int at_lowest;
     disparity = tb_sel_model_right(xr, y);
-    res.disp = DispWidth'(disparity);
+    res.disp = FullDispWidth'(disparity);
     res.inv_right = inv_right[y*width+xr];
+    // An unreached right pixel leaves invalid at disparity o
+    if (xr >= width - offset) begin
+      if (disparity != int'(DispInvalid)) begin
+        $error("reference model: unreached right pixel (%0d, %0d) with disparity %0d", xr, y,
+               disparity);
+        sgm_model_errors++;
+        errors++;
+      end
+      res.disp = FullDispWidth'(offset);
+      res.inv_right = 1'b1;
+    end
     res.x = coord_t'(xr);
     res.y = coord_t'(y);
     res.frame_last = (xr == width - 1) && (y == height - 1);
@@ -1022,18 +1172,20 @@ module tb_sel;
       errors++;
     end
 
-    limit  = min2(ndisp - 1, width - 1 - xr);
-    lowest = cost_at(xr, y, 0);
+    // Cover counts by window index k, left pixel xr + o + k
+    if (xr >= width - offset) return res;
+    limit  = min2(ndisp - 1, width - 1 - offset - xr);
+    lowest = cost_at(xr + offset, y, 0);
     for (int d = 1; d <= limit; d++) begin
-      if (cost_at(xr + d, y, d) < lowest) lowest = cost_at(xr + d, y, d);
+      if (cost_at(xr + offset + d, y, d) < lowest) lowest = cost_at(xr + offset + d, y, d);
     end
     at_lowest = 0;
     for (int d = 0; d <= limit; d++) begin
-      if (cost_at(xr + d, y, d) == lowest) at_lowest++;
+      if (cost_at(xr + offset + d, y, d) == lowest) at_lowest++;
     end
     if (at_lowest > 1) sgm_hits[SgmCoverRightTie]++;
     if (limit < ndisp - 1) sgm_hits[SgmCoverRightCut]++;
-    if (disparity == ndisp - 1) sgm_hits[SgmCoverRightTop]++;
+    if (disparity == offset + ndisp - 1) sgm_hits[SgmCoverRightTop]++;
     return res;
   endfunction
 
@@ -1073,7 +1225,7 @@ module tb_sel;
       endcase
       if (value > sgm_census_count) value = sgm_census_count;
       if (value < 0) value = 0;
-      if (d > x) value = sgm_census_count;
+      if (d > x - offset) value = sgm_census_count;
       tb_sel_model_cost((y * width + x) * ndisp + d, value);
     end
   endtask
@@ -1084,8 +1236,10 @@ module tb_sel;
     int dmax;
     int centre;
     int unsigned level;
-    base   = (y * width + x) * ndisp;
-    dmax   = min2(ndisp - 1, x);
+    base = (y * width + x) * ndisp;
+    dmax = min2(ndisp - 1, x - offset);
+    // A pixel without a candidate keeps its path sums
+    if (dmax < 0) return;
     centre = $urandom_range(dmax, 0);
     case (pattern)
       SgmRandom: begin
@@ -1221,7 +1375,7 @@ module tb_sel;
     weight = new[w * h];
     inv_right = new[w * h];
 
-    tb_sel_model_frame(w, h, d);
+    tb_sel_model_frame(w, h, d, offset);
     base_truth = $urandom_range(ndisp - 1, 0);
     for (int y = 0; y < h; y++) begin
       for (int x = 0; x < w; x++) begin
@@ -1283,7 +1437,7 @@ module tb_sel;
     inv_left[y*width+x] = 1'b0;
     for (int d = 0; d < ndisp; d++) tb_sel_model_set_sum(base + d, int'(cost[base+d]));
     res = sgm_left(x, y);
-    if (res.d1 != DispWidth'(d1) || res.invalid != want_fail) begin
+    if (res.d1 != FullDispWidth'(d1) || res.invalid != want_fail) begin
       $error(
           "directed SGM case at (%0d, %0d), ratio %0d, floor %0d: model gives d1 %0d invalid %0b, want %0d %0b",
           x, y, ratio, margin_floor, res.d1, res.invalid, d1, want_fail);
@@ -1440,6 +1594,47 @@ module tb_sel;
     run_frame("after_reset", 64, 3, 96, 30, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
     run_frame("after_abort", 48, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
 
+    // Search offset: the window o to o + ndisp - 1, pixels x < o without a candidate
+    // and right pixels W - o to W - 1 invalid at the end of each row
+    run_offset_frame("offset_1", 160, 3, 128, 1, 20, 1'b1, 1, 60, PaceRandom, PaceRandom, 1'b0);
+    run_offset_frame("offset_2", 144, 3, 128, 2, 0, 1'b1, 2, 60, PaceFull, PaceRandom, 1'b0);
+    run_offset_frame("offset_16_full_rate", 272, 3, 128, 16, 0, 1'b1, 0, 30, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_17", 160, 3, 128, 17, 40, 1'b1, 3, 70, PaceRandom, PaceBursty, 1'b0);
+    run_offset_frame("offset_127_full_rate", 272, 3, 128, 127, 16, 1'b1, 1, 50, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_128_full_rate", 288, 3, 128, 128, 0, 1'b1, 2, 50, PaceFull, PaceFull,
+                     1'b1);
+    run_offset_frame("offset_128_stalls", 300, 2, 128, 128, 30, 1'b1, 4, 60, PaceFull, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_240_d16", 272, 3, 16, 240, 10, 1'b1, 2, 70, PaceRandom, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_240_d16_fast", 256, 2, 16, 240, 0, 1'b1, 0, 70, PaceFull, PaceFull,
+                     1'b0);
+    run_offset_frame("offset_160_d64", 240, 3, 64, 160, 20, 1'b1, 1, 70, PaceRandom, PaceRandom,
+                     1'b0);
+    run_offset_frame("offset_100_d96_bursty", 230, 3, 96, 100, 60, 1'b1, 5, 60, PaceBursty,
+                     PaceBursty, 1'b0);
+    run_offset_frame("offset_refine_off", 120, 2, 48, 33, 0, 1'b0, 7, 60, PaceRandom, PaceRandom,
+                     1'b0);
+    // Rows that reach fewer right pixels than ndisp, and no right pixel at all
+    run_offset_frame("offset_40_short_row", 100, 3, 128, 40, 20, 1'b1, 1, 60, PaceRandom,
+                     PaceRandom, 1'b0);
+    run_offset_frame("width_is_offset", 64, 3, 128, 64, 20, 1'b1, 1, 60, PaceFull, PaceRandom,
+                     1'b0);
+    run_offset_frame("width_below_offset", 48, 3, 32, 200, 0, 1'b1, 2, 60, PaceRandom, PaceFull,
+                     1'b0);
+    run_offset_frame("width_16_offset_240", 16, 4, 16, 240, 0, 1'b1, 2, 60, PaceFull, PaceBursty,
+                     1'b0);
+    run_offset_frame("width_one_past_offset", 65, 3, 128, 64, 8, 1'b1, 1, 60, PaceRandom,
+                     PaceRandom, 1'b0);
+    // Abort with the drain of unreached pixels under way, then a clean frame at o = 0
+    offset = 90;
+    build_frame(128, 3, 64, 20, 1'b1, 1, 30);
+    abort_frame("abort_offset");
+    offset = 0;
+    run_frame("after_abort_offset", 96, 2, 64, 12, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
+
     // SGM mode, the total weight of the reference model
     if (tb_sel_model_total_weight() != int'(SgmTotalWeight)) begin
       $error("SgmTotalWeight %0d differs from the reference model's %0d", SgmTotalWeight,
@@ -1491,6 +1686,27 @@ module tb_sel;
     run_sgm_frame("sgm_after_abort", 48, 2, 64, 12, 5, 1'b1, 2, 60, PaceRandom, PaceRandom, 1'b0);
     run_sgm_reset("sgm_reset_mid_frame");
     run_sgm_frame("sgm_after_reset", 64, 3, 96, 30, 0, 1'b1, 1, 60, PaceFull, PaceRandom, 1'b0);
+    // Search offset on path sums of the reference model
+    offset = 16;
+    run_sgm_frame("sgm_offset_16_full_rate", 272, 3, 128, 0, 0, 1'b1, 0, 30, PaceFull, PaceFull,
+                  1'b1);
+    offset = 1;
+    run_sgm_frame("sgm_offset_1", 160, 3, 128, 16, 2, 1'b1, 1, 50, PaceRandom, PaceRandom, 1'b0);
+    offset = 127;
+    run_sgm_frame("sgm_offset_127", 200, 3, 128, 0, 4, 1'b1, 2, 50, PaceFull, PaceRandom, 1'b0);
+    offset = 128;
+    run_sgm_frame("sgm_offset_128_full_rate", 288, 3, 128, 20, 0, 1'b1, 3, 40, PaceFull, PaceFull,
+                  1'b1);
+    offset = 240;
+    run_sgm_frame("sgm_offset_240_d16", 272, 3, 16, 10, 1, 1'b1, 1, 60, PaceRandom, PaceRandom,
+                  1'b0);
+    offset = 160;
+    run_sgm_frame("sgm_offset_160_d64", 240, 3, 64, 0, 3, 1'b1, 2, 60, PaceRandom, PaceRandom,
+                  1'b0);
+    offset = 100;
+    run_sgm_frame("sgm_width_below_offset", 64, 3, 48, 16, 0, 1'b1, 1, 60, PaceRandom, PaceFull,
+                  1'b0);
+    offset = 0;
     margin_floor = 0;
     run_frame("asw_after_sgm", 64, 3, 64, 20, 1'b1, 1, 60, PaceRandom, PaceRandom, 1'b0);
 
