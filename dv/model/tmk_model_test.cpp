@@ -1250,12 +1250,14 @@ struct NaiveFrame {
   std::vector<uint64_t> best;
   std::vector<int> right;
   std::vector<uint16_t> pre_median;
+  std::vector<uint8_t> confidence;
 };
 
 NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
   const int width = r.width;
   const int height = r.height;
   const int levels = r.ndisp;
+  const int offset = static_cast<int>(config.search_offset);
   const int points = static_cast<int>(config.census_count);
   NaiveFrame out;
   auto luma_at = [&](const std::vector<uint8_t>& plane, int x, int y) {
@@ -1288,7 +1290,9 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
     int code = config.weight_table[distance];
     return code ? uint64_t{1} << (code - 1) : uint64_t{0};
   };
-  auto cost = [&](int x, int y, int d) -> uint64_t {
+  // Window index k stands for disparity offset + k
+  auto cost = [&](int x, int y, int k) -> uint64_t {
+    int d = offset + k;
     if (x - d < 0) return static_cast<uint64_t>(points);
     return static_cast<uint64_t>(__builtin_popcount(out.left_code[idx(x, y)] ^ out.right_code[idx(x - d, y)]));
   };
@@ -1350,16 +1354,25 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
   out.best.resize(out.winner.size());
   out.right.resize(out.winner.size());
   out.pre_median.resize(out.winner.size());
+  out.confidence.resize(out.winner.size());
   for (int y = 0; y < height; ++y) {
     for (int xr = 0; xr < width; ++xr) {
-      int best = 0;
-      for (int d = 0; d <= std::min(levels - 1, width - 1 - xr); ++d) {
-        if (normalized(xr + d, y, d) < normalized(xr + best, y, best)) best = d;
+      // The left pixel of candidate d is xr + d
+      int best = -1;
+      for (int d = offset; d <= std::min(offset + levels - 1, width - 1 - xr); ++d) {
+        if (best < 0 || normalized(xr + d, y, d - offset) < normalized(xr + best, y, best - offset)) best = d;
       }
-      out.right[idx(xr, y)] = best;
+      out.right[idx(xr, y)] = best < 0 ? tmk::kNoDisparity : best;
     }
     for (int x = 0; x < width; ++x) {
-      int dmax = std::min(levels - 1, x);
+      int dmax = std::min(levels - 1, x - offset);
+      if (dmax < 0) {
+        out.winner[idx(x, y)] = tmk::kNoDisparity;
+        out.best[idx(x, y)] = 0;
+        out.pre_median[idx(x, y)] = tmk::kInvalidDisparity;
+        out.confidence[idx(x, y)] = 0;
+        continue;
+      }
       int best = 0;
       for (int d = 0; d <= dmax; ++d) {
         if (hat(x, y, d) < hat(x, y, best)) best = d;
@@ -1373,7 +1386,7 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
           second = true;
         }
       }
-      double value = 16.0 * best;
+      double value = 16.0 * (offset + best);
       if (config.refine_enable && best > 0 && best < dmax) {
         double cm = static_cast<double>(hat(x, y, best - 1));
         double cp = static_cast<double>(hat(x, y, best + 1));
@@ -1383,12 +1396,16 @@ NaiveFrame naive_frame(const tmk::Config& config, const tmk::FrameResult& r) {
       }
       bool unique_fail = config.uniqueness != 0 && second && 256 * c1 >= (256 - config.uniqueness) * c2;
       bool margin_fail = second && 512 * (c2 - c1) < config.margin_floor * total_weight(x, y);
-      bool invalid = unique_fail || margin_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - best, y)] ||
-                     (config.lr_enable && static_cast<uint32_t>(std::abs(best - out.right[idx(x - best, y)])) >
+      const int d1 = offset + best;
+      bool invalid = unique_fail || margin_fail || r.left_invalid[idx(x, y)] || r.right_invalid[idx(x - d1, y)] ||
+                     (config.lr_enable && static_cast<uint32_t>(std::abs(d1 - out.right[idx(x - d1, y)])) >
                                               config.lr_threshold);
-      out.winner[idx(x, y)] = best;
+      uint64_t confidence = 0;
+      if (second && c2 != 0) confidence = std::min<uint64_t>(255, (256 * (c2 - c1) / c2) << config.conf_gain);
+      out.winner[idx(x, y)] = d1;
       out.best[idx(x, y)] = c1;
       out.pre_median[idx(x, y)] = invalid ? tmk::kInvalidDisparity : static_cast<uint16_t>(value);
+      out.confidence[idx(x, y)] = static_cast<uint8_t>(confidence);
     }
   }
   return out;
@@ -1817,6 +1834,684 @@ void test_accuracy_checks() {
   CHECK(tmk::same_scene(copied, scenes[0]));
 }
 
+// Search offset: register check, the naive reading, directed cases and the shift relation
+void test_offset_checks() {
+  struct Case {
+    uint32_t offset;
+    uint32_t ndisp;
+    uint32_t errors;
+  };
+  const Case cases[] = {
+      {0, 128, 0},
+      {128, 128, 0},
+      {129, 128, tmk::cfg_err::kSearchOffset},
+      {240, 16, 0},
+      {241, 16, tmk::cfg_err::kSearchOffset},
+      {255, 16, tmk::cfg_err::kSearchOffset},
+      {192, 64, 0},
+      {193, 64, tmk::cfg_err::kSearchOffset},
+      {250, 8, tmk::cfg_err::kNdisp | tmk::cfg_err::kSearchOffset},
+      {248, 8, tmk::cfg_err::kNdisp},
+      {255, 0, tmk::cfg_err::kNdisp},
+      {0, 255, tmk::cfg_err::kNdisp},
+      {1, 255, tmk::cfg_err::kNdisp},
+      {2, 255, tmk::cfg_err::kNdisp | tmk::cfg_err::kSearchOffset},
+  };
+  for (const Case& entry : cases) {
+    tmk::Config config;
+    CHECK(config.write_register(tmk::reg::kSearchOffset, entry.offset));
+    CHECK(config.write_register(tmk::reg::kNdisp, entry.ndisp));
+    uint32_t errors = tmk::check_config(config);
+    if (errors != entry.errors) {
+      std::printf("  offset %u ndisp %u: 0x%x, expected 0x%x\n", entry.offset, entry.ndisp, errors, entry.errors);
+    }
+    CHECK_EQ(errors, entry.errors);
+  }
+
+  // A rejected offset reads no memory and writes no plane
+  tmk::Config config;
+  config.search_offset = 200;
+  CountingMemory memory;
+  tmk::FrameResult result = tmk::run_frame(config, memory);
+  CHECK(!result.ran);
+  CHECK_EQ(result.cause, tmk::cause::kConfig);
+  CHECK_EQ(result.config_errors, tmk::cfg_err::kSearchOffset);
+  CHECK_EQ(memory.reads, 0);
+}
+
+// Random frames at random offsets against the direct reading, in both modes. Some
+// offsets reach past the frame width, so that no pixel has a candidate.
+void test_naive_offset() {
+  tmk::Random random(6061);
+  size_t compared = 0;
+  size_t with_candidate = 0;
+  size_t valid = 0;
+  for (int round = 0; round < 16; ++round) {
+    const bool sgm = round % 2 == 1;
+    const int width = 16 * static_cast<int>(random.range(1, 4));
+    const int height = 16 * static_cast<int>(random.range(1, 2));
+    const uint32_t levels = 16 * static_cast<uint32_t>(random.range(1, sgm ? 4 : 2));
+    tmk::Config config = tmk::Config::for_frame(width, height, levels);
+    config.search_offset = static_cast<uint32_t>(round < 12 ? random.range(1, width - 1) : random.range(width - 2, 256 - levels));
+    config.sgm_enable = sgm;
+    config.sgm_p1 = static_cast<uint32_t>(random.range(0, 20));
+    config.sgm_p2 = static_cast<uint32_t>(random.range(0, 60));
+    config.census_count = static_cast<uint32_t>(random.range(1, 24));
+    for (int k = 0; k < 24; ++k) {
+      config.census_dx[k] = static_cast<int>(random.range(-3, 3));
+      config.census_dy[k] = static_cast<int>(random.range(-3, 3));
+    }
+    config.weight_shift = static_cast<uint32_t>(random.range(0, 3));
+    config.uniqueness = static_cast<uint32_t>(random.range(0, 40));
+    config.margin_floor = random.range(0, 1) ? static_cast<uint32_t>(random.range(0, 60)) : 0;
+    config.lr_threshold = static_cast<uint32_t>(random.range(0, 2));
+    config.conf_gain = static_cast<uint32_t>(random.range(0, 3));
+    config.outside_policy = static_cast<uint32_t>(random.range(0, 1));
+    CHECK_EQ(tmk::check_config(config), 0);
+
+    // The scene's disparities sit in the window, so the winners are real matches
+    tmk::SceneParams params;
+    params.width = width;
+    params.height = height;
+    params.levels = static_cast<int>(levels);
+    params.disparity_base = static_cast<int>(config.search_offset);
+    params.kind = static_cast<tmk::SceneKind>(random.range(0, 5));
+    params.left_mesh = static_cast<tmk::MeshKind>(random.range(0, 3));
+    params.right_mesh = static_cast<tmk::MeshKind>(random.range(0, 3));
+    params.seed = random.next();
+    params.supersample = 1;
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    tmk::FrameResult model = tmk::run_source(config, tmk::source_from_scene(scene));
+    NaiveFrame naive = naive_frame(config, model);
+
+    size_t winners = 0, costs = 0, rights = 0, outputs = 0, confidences = 0, candidates = 0;
+    for (size_t i = 0; i < naive.winner.size(); ++i) {
+      const int x = static_cast<int>(i % static_cast<size_t>(width));
+      winners += model.winner[i] != naive.winner[i];
+      costs += model.best_cost[i] != naive.best[i];
+      rights += model.right_disparity[i] != naive.right[i];
+      outputs += model.pre_median[i] != naive.pre_median[i];
+      confidences += model.confidence[i] != naive.confidence[i];
+      candidates += model.has_candidate[i] != (x >= static_cast<int>(config.search_offset));
+      with_candidate += model.has_candidate[i];
+      valid += model.pre_median[i] != tmk::kInvalidDisparity;
+      ++compared;
+    }
+    if (winners + costs + rights + outputs + confidences + candidates) {
+      std::printf("  round %d %s %dx%d at %u + %u: %zu winners, %zu costs, %zu right, %zu outputs, %zu confidences, "
+                  "%zu candidate flags differ\n",
+                  round, sgm ? "SGM" : "ASW", width, height, config.search_offset, levels, winners, costs, rights,
+                  outputs, confidences, candidates);
+    }
+    CHECK_EQ(winners + costs + rights + outputs + confidences + candidates, 0);
+  }
+  std::printf("  %zu pixels, %zu with a candidate, %zu valid before the median\n", compared, with_candidate, valid);
+  CHECK(with_candidate > 2000);
+  CHECK(valid > 500);
+}
+
+// Pixels with x < o, frames with W <= o and right pixels W - o to W - 1
+void test_offset_no_candidate() {
+  const int width = 64;
+  const int height = 32;
+  for (bool sgm : {false, true}) {
+    tmk::Config config = tmk::Config::for_frame(width, height, 16);
+    config.sgm_enable = sgm;
+    config.search_offset = 24;
+    config.conf_gain = 3;
+    tmk::FrameResult result = tmk::run_source(config, shifted_source(width, height, 28));
+    CHECK(result.ran);
+    CHECK_EQ(result.offset, 24);
+    bool left_rule = true;
+    bool right_rule = true;
+    size_t valid_with_candidate = 0;
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        size_t i = result.index(x, y);
+        if (x < 24) {
+          left_rule = left_rule && !result.has_candidate[i] && result.winner[i] == tmk::kNoDisparity &&
+                      result.refined_disparity[i] == tmk::kInvalidDisparity && !result.refined[i] &&
+                      result.confidence[i] == 0 && !result.unique_fail[i] && !result.margin_fail[i] &&
+                      !result.lr_fail[i] && result.pre_median[i] == tmk::kInvalidDisparity &&
+                      result.disparity[i] == tmk::kInvalidDisparity && result.output_confidence[i] == 0;
+        } else {
+          left_rule = left_rule && result.has_candidate[i] && result.winner[i] >= 24 && result.winner[i] <= x &&
+                      result.winner[i] <= 39;
+          valid_with_candidate += result.pre_median[i] != tmk::kInvalidDisparity;
+        }
+        // Right pixels 40 to 63 are matched by no left pixel
+        int right = result.right_disparity[i];
+        right_rule = right_rule && (x >= width - 24 ? right == tmk::kNoDisparity
+                                                    : right >= 24 && right <= std::min(39, width - 1 - x));
+      }
+    }
+    CHECK(left_rule);
+    CHECK(right_rule);
+    CHECK(valid_with_candidate > 200);
+    CHECK(result.invalid_count >= static_cast<uint32_t>(24 * height));
+  }
+
+  // W <= o: no pixel has a candidate and no right pixel a right disparity
+  struct Frame {
+    int width;
+    uint32_t ndisp;
+    uint32_t offset;
+  };
+  const Frame frames[] = {{64, 16, 64}, {64, 64, 100}, {16, 16, 240}, {32, 16, 32}};
+  for (const Frame& frame : frames) {
+    for (bool sgm : {false, true}) {
+      tmk::Config config = tmk::Config::for_frame(frame.width, 16, frame.ndisp);
+      config.search_offset = frame.offset;
+      config.sgm_enable = sgm;
+      config.uniqueness = 0;
+      config.lr_enable = false;
+      tmk::FrameResult result = tmk::run_source(config, shifted_source(frame.width, 16, 3));
+      CHECK(result.ran);
+      bool none = true;
+      for (size_t i = 0; i < result.winner.size(); ++i) {
+        none = none && !result.has_candidate[i] && result.winner[i] == tmk::kNoDisparity &&
+               result.right_disparity[i] == tmk::kNoDisparity && result.disparity[i] == tmk::kInvalidDisparity &&
+               result.output_confidence[i] == 0;
+      }
+      CHECK(none);
+      CHECK_EQ(result.invalid_count, static_cast<uint32_t>(frame.width * 16));
+    }
+  }
+
+  // Offset W - 1: only the last column has a candidate, the single disparity W - 1
+  tmk::Config config = tmk::Config::for_frame(32, 16, 16);
+  config.search_offset = 31;
+  config.lr_enable = false;
+  tmk::FrameResult last = tmk::run_source(config, shifted_source(32, 16, 31));
+  bool last_ok = true;
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < 32; ++x) {
+      size_t i = last.index(x, y);
+      last_ok = last_ok && last.has_candidate[i] == (x == 31) && last.right_disparity[i] == (x == 0 ? 31 : tmk::kNoDisparity);
+      if (x == 31) {
+        last_ok = last_ok && last.winner[i] == 31 && !last.second_exists[i] && last.confidence[i] == 0 &&
+                  last.pre_median[i] == 16 * 31;
+      }
+    }
+  }
+  CHECK(last_ok);
+}
+
+// Selection and right view by hand with an offset
+void test_offset_selection() {
+  tmk::Config config;
+  config.search_offset = 100;
+  {
+    // Interior winner at k = 2: the o = 0 case gives 28, so 16 x 100 more
+    const uint64_t h[] = {10, 4, 2, 8};
+    tmk::Selection s = tmk::select_disparity(config, h, 3, 0);
+    CHECK(s.has_candidate);
+    CHECK_EQ(s.index, 2);
+    CHECK_EQ(s.winner, 102);
+    CHECK(s.refined);
+    CHECK_EQ(s.disparity, 16 * 100 + 28);
+    CHECK_EQ(s.second, 10);
+    CHECK_EQ(s.confidence, 204);
+  }
+  {
+    // Winner at k = 0, the bottom of the window
+    const uint64_t h[] = {5, 9, 12, 20};
+    tmk::Selection s = tmk::select_disparity(config, h, 3, 0);
+    CHECK_EQ(s.winner, 100);
+    CHECK(!s.refined);
+    CHECK_EQ(s.disparity, 1600);
+  }
+  {
+    // Winner at kmax, whether kmax is D - 1 or x - o
+    const uint64_t top[] = {9, 7, 5};
+    tmk::Selection s = tmk::select_disparity(config, top, 2, 0);
+    CHECK_EQ(s.winner, 102);
+    CHECK(!s.refined);
+    CHECK_EQ(s.disparity, 1632);
+  }
+  {
+    const uint64_t one[] = {7};
+    tmk::Selection s = tmk::select_disparity(config, one, 0, 0);
+    CHECK_EQ(s.winner, 100);
+    CHECK(!s.has_second);
+    CHECK_EQ(s.confidence, 0);
+    CHECK_EQ(s.disparity, 1600);
+    tmk::Selection none = tmk::select_disparity(config, one, -1, 0);
+    CHECK(!none.has_candidate);
+    CHECK_EQ(none.winner, tmk::kNoDisparity);
+    CHECK_EQ(none.disparity, tmk::kInvalidDisparity);
+    CHECK_EQ(none.confidence, 0);
+    CHECK(!none.unique_fail && !none.margin_fail && !none.refined);
+  }
+  {
+    // Top of the 256-level range: o = 240, D = 16
+    tmk::Config top_config;
+    top_config.search_offset = 240;
+    uint64_t h[16];
+    for (int k = 0; k < 16; ++k) h[k] = 100 - k;
+    tmk::Selection s = tmk::select_disparity(top_config, h, 15, 0);
+    CHECK_EQ(s.winner, 255);
+    CHECK(!s.refined);
+    CHECK_EQ(s.disparity, 0x0FF0);
+    h[15] = 200;
+    h[13] = 90;
+    tmk::Selection below = tmk::select_disparity(top_config, h, 15, 0);
+    CHECK_EQ(below.winner, 254);
+    CHECK(below.refined);
+    CHECK(below.disparity > 16 * 254 - 8 && below.disparity < 16 * 254);
+  }
+
+  // costs[x * 3 + k], 4 columns, 3 levels, o = 1. Left pixel 0 has no candidate, so
+  // its zero costs take no part. Right pixel 0 sees left pixels 1 to 3, pixel 1 sees
+  // 2 and 3, pixel 2 sees 3, and pixel 3 none.
+  const uint64_t costs[12] = {0, 0, 0, 9, 99, 99, 99, 5, 99, 99, 7, 3};
+  uint16_t right[4] = {9, 9, 9, 9};
+  tmk::right_view(costs, 4, 3, right, 1);
+  CHECK_EQ(right[0], 3);
+  CHECK_EQ(right[1], 2);
+  CHECK_EQ(right[2], 1);
+  CHECK_EQ(right[3], tmk::kNoDisparity);
+  const uint64_t ties[12] = {0, 0, 0, 4, 4, 4, 4, 4, 4, 4, 4, 4};
+  tmk::right_view(ties, 4, 3, right, 1);
+  CHECK_EQ(right[0], 1);
+  CHECK_EQ(right[1], 1);
+  tmk::right_view(costs, 4, 3, right, 3);
+  CHECK_EQ(right[0], 3);
+  CHECK_EQ(right[1], tmk::kNoDisparity);
+  tmk::right_view(costs, 4, 3, right, 4);
+  CHECK_EQ(right[0], tmk::kNoDisparity);
+}
+
+// Refinement at both window ends on whole frames, and the top of the range
+void test_offset_refinement() {
+  struct Case {
+    int width;
+    uint32_t ndisp;
+    uint32_t offset;
+    int shift;
+    bool refined;
+  };
+  // The true shift at k = 0, in the middle and at k = D - 1
+  const Case cases[] = {
+      {64, 16, 20, 20, false}, {64, 16, 12, 20, true}, {64, 16, 5, 20, false},
+      {320, 16, 240, 250, true}, {320, 16, 240, 255, false}, {320, 16, 240, 240, false},
+  };
+  for (const Case& entry : cases) {
+    tmk::Config config = tmk::Config::for_frame(static_cast<uint32_t>(entry.width), 16, entry.ndisp);
+    config.search_offset = entry.offset;
+    tmk::SourceFrame source = shifted_source(entry.width, 16, entry.shift);
+    tmk::FrameResult result = tmk::run_source(config, source);
+    CHECK(result.ran);
+    // Interior pixels, whose windows and census points match right columns inside the frame
+    const int first = entry.shift + 18;
+    const int last = entry.width - 19;
+    bool winners = true;
+    bool refinement = true;
+    bool valid = true;
+    uint16_t largest = 0;
+    for (int y = 0; y < 16; ++y) {
+      for (int x = 0; x < entry.width; ++x) {
+        size_t i = result.index(x, y);
+        if (result.disparity[i] != tmk::kInvalidDisparity) largest = std::max(largest, result.disparity[i]);
+        if (x < first || x > last) continue;
+        winners = winners && result.winner[i] == entry.shift && result.best_cost[i] == 0;
+        if (entry.refined) {
+          refinement = refinement && result.refined[i] && std::abs(result.refined_disparity[i] - 16 * entry.shift) <= 8;
+        } else {
+          refinement = refinement && !result.refined[i] && result.refined_disparity[i] == 16 * entry.shift;
+        }
+        valid = valid && result.pre_median[i] != tmk::kInvalidDisparity;
+      }
+    }
+    if (!(winners && refinement && valid)) {
+      std::printf("  width %d, o %u, D %u, shift %d\n", entry.width, entry.offset, entry.ndisp, entry.shift);
+    }
+    CHECK(first <= last);
+    CHECK(winners);
+    CHECK(refinement);
+    CHECK(valid);
+    CHECK(largest <= 16 * (entry.offset + entry.ndisp - 1));
+    CHECK(largest <= 0x0FF0);
+    tmk::RefinementReport report = tmk::check_refinement(result, nullptr);
+    CHECK_EQ(report.violations, 0);
+    if (entry.shift == 255) CHECK_EQ(largest, 0x0FF0);
+
+    // The double model evaluates the same window
+    tmk::DoubleResult real = tmk::run_double(config, result);
+    bool real_ok = true;
+    for (int y = 0; y < 16; ++y) {
+      for (int x = 0; x < entry.width; ++x) {
+        size_t i = result.index(x, y);
+        if (x < static_cast<int>(entry.offset)) {
+          real_ok = real_ok && real.winner[i] == -1 && !real.valid[i];
+          continue;
+        }
+        if (x < first || x > last) continue;
+        real_ok = real_ok && real.winner[i] == entry.shift && real.valid[i] &&
+                  std::fabs(real.pre_median[i] - entry.shift) <= (entry.refined ? 0.5 : 0.0);
+      }
+    }
+    CHECK(real_ok);
+  }
+
+  // The double model refuses a frame of another offset
+  tmk::Config config = tmk::Config::for_frame(64, 16, 16);
+  config.search_offset = 4;
+  tmk::FrameResult result = tmk::run_source(config, shifted_source(64, 16, 6));
+  config.search_offset = 5;
+  bool refused = false;
+  try {
+    tmk::run_double(config, result);
+  } catch (const tmk::ModelError&) {
+    refused = true;
+  }
+  CHECK(refused);
+}
+
+// IR(x - d1) on whole disparities: right columns 65 to 95 outside the source
+// (policy invalid), o = 32 and a true shift of 36, so k1 = 4
+void test_offset_right_flags() {
+  const int width = 256;
+  const int height = 32;
+  tmk::SourceFrame source = shifted_source(width, height, 36);
+  const int nodes_x = width / 16 + 1;
+  for (int m = 0; m <= height / 16; ++m) source.right_mesh[2 * (m * nodes_x + 5) + 1] = -64 * 5000;
+  tmk::Config config = tmk::Config::for_frame(width, height, 16);
+  config.search_offset = 32;
+  config.uniqueness = 0;
+  config.lr_enable = false;
+  tmk::FrameResult result = tmk::run_source(config, source);
+  CHECK_EQ(result.right_invalid[result.index(64, 0)], 0);
+  CHECK_EQ(result.right_invalid[result.index(65, 0)], 1);
+  CHECK_EQ(result.right_invalid[result.index(95, 7)], 1);
+  CHECK_EQ(result.right_invalid[result.index(96, 7)], 0);
+  bool rule = true;
+  size_t whole_only = 0;
+  size_t index_only = 0;
+  for (int y = 0; y < height; ++y) {
+    for (int x = 32; x < width; ++x) {
+      size_t i = result.index(x, y);
+      int d1 = result.winner[i];
+      bool flagged = result.right_invalid[result.index(x - d1, y)] != 0;
+      bool index_flagged = result.right_invalid[result.index(x - (d1 - 32), y)] != 0;
+      rule = rule && (result.pre_median[i] == tmk::kInvalidDisparity) == flagged;
+      whole_only += flagged && !index_flagged;
+      index_only += index_flagged && !flagged;
+    }
+  }
+  CHECK(rule);
+  CHECK(whole_only > 100);
+  CHECK(index_only > 100);
+  CHECK(result.pre_median[result.index(110, 9)] == tmk::kInvalidDisparity);
+  CHECK(result.pre_median[result.index(80, 9)] != tmk::kInvalidDisparity);
+}
+
+// The uniform gray frame with an offset. Every census code is 0, so C is 0 where
+// x - d >= 0 and N elsewhere.
+void test_offset_gray() {
+  const int width = 64;
+  const uint32_t offset = 20;
+  tmk::Config config = tmk::Config::for_frame(width, 16, 16);
+  config.search_offset = offset;
+  std::vector<std::pair<int, int>> probes;
+  for (int x = 0; x < width; ++x) probes.push_back({x, 8});
+  tmk::FrameResult result = tmk::run_source(config, grey_source(width, 16, 128), probes);
+  CHECK(result.ran);
+
+  // H(x, d) is 0 exactly when d <= max(0, x - 15)
+  bool zero_rule = true;
+  for (const tmk::Probe& probe : result.probes) {
+    for (int k = 0; k < 16; ++k) {
+      int d = static_cast<int>(offset) + k;
+      zero_rule = zero_rule && (probe.horizontal[k] == 0) == (d <= std::max(0, probe.x - 15));
+    }
+  }
+  CHECK(zero_rule);
+
+  // d1 = o wherever there is a candidate. The uniqueness test at ratio 16 fails from
+  // x = o + 17 on, where C2 = H(o + 2) ties C1 at 0, and the rule on C1 = H(o) and
+  // C2 = H(o + 2) decides below that.
+  bool winners = true;
+  bool uniqueness = true;
+  bool below_rule = true;
+  bool no_candidate = true;
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < width; ++x) {
+      size_t i = result.index(x, y);
+      if (x < static_cast<int>(offset)) {
+        no_candidate = no_candidate && result.disparity[i] == tmk::kInvalidDisparity && result.output_confidence[i] == 0;
+        continue;
+      }
+      winners = winners && result.winner[i] == offset;
+      if (x >= static_cast<int>(offset) + 17) {
+        uniqueness = uniqueness && result.unique_fail[i] && result.best_cost[i] == 0 && result.second_cost[i] == 0;
+      } else if (y == 8) {
+        const tmk::Probe& probe = result.probes[x];
+        bool has_second = x >= static_cast<int>(offset) + 2;
+        bool fails = has_second && 256 * probe.horizontal[0] >= (256 - 16) * probe.horizontal[2];
+        below_rule = below_rule && result.best_cost[i] == probe.horizontal[0] &&
+                     result.second_exists[i] == has_second && (!has_second || result.second_cost[i] == probe.horizontal[2]) &&
+                     result.unique_fail[i] == fails;
+      }
+    }
+  }
+  CHECK(winners);
+  CHECK(uniqueness);
+  CHECK(below_rule);
+  CHECK(no_candidate);
+
+  // The cost grows from o on below x = o + 15, so C2 > C1 there
+  CHECK(result.probes[offset + 5].horizontal[2] > result.probes[offset + 5].horizontal[0]);
+  CHECK(result.probes[offset + 5].horizontal[0] > 0);
+
+  // With the test off no pixel with a candidate fails it
+  config.uniqueness = 0;
+  tmk::FrameResult off = tmk::run_source(config, grey_source(width, 16, 128));
+  bool none_fail = true;
+  for (size_t i = 0; i < off.unique_fail.size(); ++i) none_fail = none_fail && !off.unique_fail[i];
+  CHECK(none_fail);
+
+  // SGM mode: S never falls as d grows, so d1 = o too
+  config.sgm_enable = true;
+  tmk::FrameResult sgm = tmk::run_source(config, grey_source(width, 16, 128));
+  bool sgm_winners = true;
+  for (size_t i = 0; i < sgm.winner.size(); ++i) {
+    sgm_winners = sgm_winners && sgm.winner[i] == (sgm.has_candidate[i] ? offset : tmk::kNoDisparity);
+  }
+  CHECK(sgm_winners);
+}
+
+// The shift relation. Run A is the unshifted pair at o = 0, run B the pair whose
+// right view is s columns further at o = s. Right column j of B shows column j + s of
+// A wherever j + s <= W - 1, so candidate k of pixel x costs the same in both runs
+// when both right columns x - k and x - s - k and their census points lie inside the
+// frame. With census reach rc = max |DX| that holds for every column c of the
+// aggregation window [x - 15, x + 15] and every k from 0 to D - 1 exactly when
+//   x - 15 - s - (D - 1) >= rc  and  x + 15 <= W - 1 - rc.
+// The partner of the left-right check is right pixel x - k1, whose candidates are
+// left pixels x - k1 + k at index k, so the same two bounds cover it. The pre-median
+// set is therefore s + D + 14 + rc <= x <= W - 16 - rc on every row, and the median
+// needs one column more on each side.
+struct RelationSet {
+  int first = 0;
+  int last = -1;
+};
+
+RelationSet relation_set(int width, int levels, int shift, int reach, int margin) {
+  RelationSet set;
+  set.first = shift + levels + 14 + reach + margin;
+  set.last = width - 16 - reach - margin;
+  return set;
+}
+
+int census_reach(const tmk::Config& config) {
+  int reach = 0;
+  for (int k = 0; k < static_cast<int>(config.census_count); ++k) reach = std::max(reach, std::abs(config.census_dx[k]));
+  return reach;
+}
+
+// Compares run B with run A on columns [pre.first, pre.last] before the median and
+// [out.first, out.last] after it. Returns the number of pixels compared.
+size_t compare_shifted(const tmk::FrameResult& a, const tmk::FrameResult& b, int shift, RelationSet pre, RelationSet out,
+                       const char* name) {
+  size_t compared = 0, valid = 0, refined = 0, mismatches = 0;
+  for (int y = 0; y < a.height; ++y) {
+    for (int x = pre.first; x <= pre.last; ++x) {
+      size_t i = a.index(x, y);
+      bool same = b.has_candidate[i] && a.has_candidate[i] && b.winner[i] == a.winner[i] + shift &&
+                  b.refined[i] == a.refined[i] && b.refined_disparity[i] == a.refined_disparity[i] + 16 * shift &&
+                  b.best_cost[i] == a.best_cost[i] && b.second_cost[i] == a.second_cost[i] &&
+                  b.second_exists[i] == a.second_exists[i] && b.unique_fail[i] == a.unique_fail[i] &&
+                  b.margin_fail[i] == a.margin_fail[i] && b.lr_fail[i] == a.lr_fail[i] &&
+                  b.confidence[i] == a.confidence[i] && b.output_confidence[i] == a.output_confidence[i] &&
+                  b.right_disparity[b.index(x - b.winner[i], y)] == a.right_disparity[a.index(x - a.winner[i], y)] + shift;
+      bool a_valid = a.pre_median[i] != tmk::kInvalidDisparity;
+      same = same && a_valid == (b.pre_median[i] != tmk::kInvalidDisparity) &&
+             (!a_valid || b.pre_median[i] == a.pre_median[i] + 16 * shift);
+      if (x >= out.first && x <= out.last) {
+        bool a_out = a.disparity[i] != tmk::kInvalidDisparity;
+        same = same && a_out == (b.disparity[i] != tmk::kInvalidDisparity) &&
+               (!a_out || b.disparity[i] == a.disparity[i] + 16 * shift);
+      }
+      if (!same && mismatches < 3) std::printf("  %s s %d: pixel (%d, %d) differs\n", name, shift, x, y);
+      mismatches += !same;
+      valid += a_valid;
+      refined += a.refined[i];
+      ++compared;
+    }
+  }
+  // Outside the set the runs may part; the count shows that the set matters
+  size_t apart = 0;
+  for (size_t i = 0; i < a.pre_median.size(); ++i) {
+    bool a_valid = a.pre_median[i] != tmk::kInvalidDisparity;
+    bool b_valid = b.pre_median[i] != tmk::kInvalidDisparity;
+    apart += a_valid != b_valid || (a_valid && b.pre_median[i] != a.pre_median[i] + 16 * shift);
+  }
+  std::printf("  %s s %3d: columns %d to %d, %zu pixels, %zu valid, %zu refined, %zu differ; %zu of the frame apart\n",
+              name, shift, pre.first, pre.last, compared, valid, refined, mismatches, apart);
+  CHECK_EQ(mismatches, 0);
+  CHECK(compared > 0);
+  CHECK(valid > compared / 4);
+  return compared;
+}
+
+void test_offset_relation_scenes() {
+  const int width = 256;
+  const int height = 32;
+  const int levels = 32;
+  const int shifts[] = {1, 16, 17, 64, 128};
+  const tmk::SceneKind kinds[] = {tmk::SceneKind::kSlanted, tmk::SceneKind::kMixed, tmk::SceneKind::kSteps,
+                                  tmk::SceneKind::kPeriodic, tmk::SceneKind::kMixed};
+  for (size_t n = 0; n < 5; ++n) {
+    const int shift = shifts[n];
+    tmk::SceneParams params;
+    params.width = width;
+    params.height = height;
+    params.levels = levels;
+    params.kind = kinds[n];
+    params.seed = 300 + n;
+    tmk::StereoFrame plain = tmk::render_scene(params);
+    params.disparity_base = shift;
+    tmk::StereoFrame shifted = tmk::render_scene(params);
+
+    // The renderer: the same left view, the right view s columns further, truth + s,
+    // and occlusion wherever the match falls left of column 0
+    bool left_same = plain.left_y.pixels == shifted.left_y.pixels && plain.left_uv.pixels == shifted.left_uv.pixels;
+    bool right_moved = true;
+    bool truth_moved = true;
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        if (x + shift < width) right_moved = right_moved && shifted.right_y.at(x, y) == plain.right_y.at(x + shift, y);
+        double truth = plain.truth(x, y);
+        truth_moved = truth_moved && shifted.truth(x, y) == truth + shift &&
+                      shifted.is_occluded(x, y) == (plain.is_occluded(x, y) || x - truth - shift < 0.0);
+      }
+    }
+    CHECK(left_same);
+    CHECK(right_moved);
+    CHECK(truth_moved);
+
+    tmk::Config config = tmk::Config::for_frame(width, height, levels);
+    config.conf_gain = 1;
+    tmk::FrameResult a = tmk::run_source(config, tmk::source_from_scene(plain));
+    config.search_offset = static_cast<uint32_t>(shift);
+    tmk::FrameResult b = tmk::run_source(config, tmk::source_from_scene(shifted));
+    const int reach = census_reach(config);
+    compare_shifted(a, b, shift, relation_set(width, levels, shift, reach, 0), relation_set(width, levels, shift, reach, 1),
+                    "ASW scene");
+  }
+}
+
+// In SGM mode path 0 of every pixel starts at column 0, where a cost is N in run B
+// and a real cost in run A, so no pixel of a general scene has its whole support
+// inside the frame in both runs. These frames make those costs N in run A as well:
+// the left view is black (census code 0) on columns 0 to s + D - 2, the right view
+// falls by one level a column on columns 0 to s - 1 and stays below that on s to
+// s + 2, and every census point lies 1 to 3 columns to the right, so those right
+// codes have all N bits set. Run B's right view is run A's moved by s columns, its
+// last column repeated. Then every cost of every pixel and window index is the same
+// in both runs, and the set is the pixels whose candidates are the whole window in
+// both runs, x >= s + D - 1 (one more for the median).
+void test_offset_relation_paths() {
+  const int width = 256;
+  const int height = 32;
+  const int levels = 32;
+  const int shifts[] = {1, 16, 17, 64, 128};
+  const int dx[6] = {1, 2, 3, 1, 2, 3};
+  const int dy[6] = {-3, 0, 3, 1, -2, -1};
+  const uint32_t penalties[][2] = {{2, 8}, {0, 2}, {5, 40}};
+  for (size_t n = 0; n < 5; ++n) {
+    const int shift = shifts[n];
+    tmk::SceneParams params;
+    params.width = width;
+    params.height = height;
+    params.levels = levels;
+    params.kind = n % 2 ? tmk::SceneKind::kSlanted : tmk::SceneKind::kMixed;
+    params.seed = 400 + n;
+    tmk::SourceFrame a_source = tmk::source_from_scene(tmk::render_scene(params));
+    for (int y = 0; y < height; ++y) {
+      uint8_t* left = &a_source.left_y[static_cast<size_t>(y) * width];
+      uint8_t* right = &a_source.right_y[static_cast<size_t>(y) * width];
+      for (int x = 0; x <= shift + levels - 2; ++x) left[x] = 0;
+      for (int x = 0; x < shift; ++x) right[x] = static_cast<uint8_t>(255 - x);
+      for (int x = shift; x <= shift + 2; ++x) right[x] = std::min<uint8_t>(right[x], static_cast<uint8_t>(255 - shift));
+    }
+    tmk::SourceFrame b_source = a_source;
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        b_source.right_y[static_cast<size_t>(y) * width + x] =
+            a_source.right_y[static_cast<size_t>(y) * width + std::min(x + shift, width - 1)];
+      }
+    }
+
+    for (int mode = 0; mode < 2; ++mode) {
+      tmk::Config config = tmk::Config::for_frame(width, height, levels);
+      config.census_count = 6;
+      for (int k = 0; k < 6; ++k) {
+        config.census_dx[k] = dx[k];
+        config.census_dy[k] = dy[k];
+      }
+      config.sgm_enable = mode == 1;
+      config.sgm_p1 = penalties[n % 3][0];
+      config.sgm_p2 = penalties[n % 3][1];
+      config.conf_gain = 2;
+      tmk::FrameResult a = tmk::run_source(config, a_source);
+      config.search_offset = static_cast<uint32_t>(shift);
+      tmk::FrameResult b = tmk::run_source(config, b_source);
+
+      // The premise: the right codes of columns 0 to s - 1 have every bit set
+      bool all_ones = true;
+      for (int y = 0; y < height; ++y) {
+        for (int x = 0; x < shift; ++x) all_ones = all_ones && a.right_code[a.index(x, y)] == 0x3F;
+      }
+      CHECK(all_ones);
+      RelationSet pre{shift + levels - 1, width - 1};
+      RelationSet out{shift + levels, width - 1};
+      compare_shifted(a, b, shift, pre, out, mode ? "SGM paths" : "ASW paths");
+    }
+  }
+}
+
 // Speed of a 1280x96 frame at 128 levels
 // We time the process's CPU time rather than the wall clock, because CI shares the
 // machine with layout runs and the wall-clock figure grows with their load.
@@ -1873,6 +2568,15 @@ int main() {
       {"renderer", test_renderer},
       {"accuracy_count", test_accuracy_count},
       {"accuracy_checks", test_accuracy_checks},
+      {"offset_checks", test_offset_checks},
+      {"naive_offset", test_naive_offset},
+      {"offset_no_candidate", test_offset_no_candidate},
+      {"offset_selection", test_offset_selection},
+      {"offset_refinement", test_offset_refinement},
+      {"offset_right_flags", test_offset_right_flags},
+      {"offset_gray", test_offset_gray},
+      {"offset_relation_scenes", test_offset_relation_scenes},
+      {"offset_relation_paths", test_offset_relation_paths},
       {"speed", test_speed},
   };
   for (const auto& test : tests) {

@@ -16,7 +16,7 @@ void usage() {
                "usage: tmk_render --out PREFIX [--kind slanted|steps|periodic|flat|gray|mixed]\n"
                "                  [--width W] [--height H] [--levels L] [--seed N]\n"
                "                  [--mesh-left KIND] [--mesh-right KIND] [--supersample S]\n"
-               "                  [--shift ROWS]\n"
+               "                  [--shift ROWS] [--disparity-base LEVELS]\n"
                "mesh kinds: identity radial vertical outside extreme\n");
 }
 
@@ -99,6 +99,8 @@ int main(int argc, char** argv) {
       params.supersample = std::atoi(value.c_str());
     } else if (option == "--shift") {
       params.vertical_shift = std::atof(value.c_str());
+    } else if (option == "--disparity-base") {
+      params.disparity_base = std::atoi(value.c_str());
     } else {
       usage();
       return 2;
