@@ -16,7 +16,7 @@ MODEL_TESTS += model-test
 MODEL_TARGET_TESTS += model-accuracy
 
 .PHONY: model-lib model-tools model-test model-accuracy model-accuracy-parts model-tuning model-accuracy-sgm \
-	model-tuning-sgm
+	model-tuning-sgm model-accuracy-offset
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
@@ -52,6 +52,10 @@ model-accuracy-parts: $(MODEL_BUILD)/tmk_accuracy
 # UNIQUENESS RATIO and FLOOR swept on the tuning scene set, which shares no scene with the accuracy set
 model-tuning: $(MODEL_BUILD)/tmk_accuracy
 	$(MODEL_BUILD)/tmk_accuracy --tuning
+
+# The accuracy scenes with every disparity 128 levels larger, run at search offset 128
+model-accuracy-offset: $(MODEL_BUILD)/tmk_accuracy
+	$(MODEL_BUILD)/tmk_accuracy --offset 128
 
 # The accuracy target of SGM mode, fixed-point model only
 model-accuracy-sgm: $(MODEL_BUILD)/tmk_accuracy

@@ -1,6 +1,7 @@
 // tmk_accuracy: the accuracy target on the fixed-point and double models
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <limits>
 #include <string>
@@ -510,13 +511,60 @@ int run_accuracy_sgm() {
 
 }  // namespace
 
+// The accuracy scenes with every disparity `offset` levels larger, run at that
+// search offset. The specification sets the limits at offset 0 only, so a miss is
+// printed beside the figures and the run fails only when its frames are wrong.
+int run_accuracy_offset(int offset) {
+  tmk::AccuracyTable table({"fixed-point model", "double model"});
+  for (const tmk::SceneParams& params : tmk::accuracy_scenes(offset)) {
+    tmk::Config config = config_for(params);
+    config.search_offset = static_cast<uint32_t>(offset);
+    tmk::StereoFrame scene = tmk::render_scene(params);
+    tmk::FrameResult fixed = tmk::run_source(config, tmk::source_from_scene(scene));
+    if (!fixed.ran) {
+      std::fprintf(stderr, "tmk_accuracy: configuration rejected, errors 0x%x\n", fixed.config_errors);
+      return 1;
+    }
+    tmk::DoubleResult real = tmk::run_double(config, fixed);
+    table.add(params, config,
+              {tmk::count_accuracy(scene, fixed.disparity.data()), tmk::count_accuracy(scene, real.disparity)});
+  }
+
+  std::printf("accuracy scene set with disparity base %d, reset configuration at search offset %d\n", offset, offset);
+  table.print();
+  std::vector<std::string> frames = table.check_frames();
+  for (const std::string& failure : frames) std::printf("FAILED %s\n", failure.c_str());
+  std::vector<tmk::AccuracyCount> pooled = table.pooled();
+  for (size_t k = 0; k < pooled.size(); ++k) {
+    const char* name = k == 0 ? "fixed-point model" : "double model";
+    std::printf("%s: %.2f%% bad, %.2f%% invalid, %.2f%% strict, %s the %.0f%% limit of offset 0\n", name,
+                pooled[k].bad_percent(), pooled[k].invalid_percent(), pooled[k].strict_percent(),
+                within_bad_limit(pooled[k]) ? "within" : "ABOVE", tmk::kAccuracyBadLimit);
+  }
+  for (const std::string& miss : table.check_limits(0)) std::printf("not met at offset %d: %s\n", offset, miss.c_str());
+  if (pooled[0].considered == 0) {
+    std::printf("FAILED no non-occluded pixel counted\n");
+    return 1;
+  }
+  return frames.empty() ? 0 : 1;
+}
+
 int main(int argc, char** argv) {
   const char* options[] = {"--parts", "--tuning", "--sgm", "--tuning-sgm"};
-  std::string option = argc == 2 ? argv[1] : "";
+  std::string option = argc >= 2 ? argv[1] : "";
+  if (option == "--offset" && argc == 3) {
+    char* end = nullptr;
+    long offset = std::strtol(argv[2], &end, 0);
+    if (*end != '\0' || offset < 0 || offset > tmk::kDisparityRange - 64) {
+      std::fprintf(stderr, "tmk_accuracy: --offset takes 0 to %d\n", tmk::kDisparityRange - 64);
+      return 2;
+    }
+    return run_accuracy_offset(static_cast<int>(offset));
+  }
   bool known = argc == 1;
   for (const char* name : options) known = known || option == name;
   if (argc > 2 || !known) {
-    std::fprintf(stderr, "usage: tmk_accuracy [--parts | --tuning | --sgm | --tuning-sgm]\n");
+    std::fprintf(stderr, "usage: tmk_accuracy [--parts | --tuning | --sgm | --tuning-sgm | --offset LEVELS]\n");
     return 2;
   }
   if (option == "--parts") {

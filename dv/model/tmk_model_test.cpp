@@ -2512,6 +2512,45 @@ void test_offset_relation_paths() {
   }
 }
 
+// The accuracy table at a search offset: the scenes must carry the same disparity base
+void test_offset_accuracy_table() {
+  tmk::AccuracyCount count;
+  count.considered = 1000;
+  count.bad = 30;
+  count.invalid = 200;
+  auto frame_failures = [&](int base, uint32_t offset, int odd_scene, uint32_t odd_offset) {
+    tmk::AccuracyTable table({"tested", "double model"});
+    std::vector<tmk::SceneParams> scenes = tmk::accuracy_scenes(base);
+    for (size_t k = 0; k < scenes.size(); ++k) {
+      tmk::Config config = tmk::Config::for_frame(320, 240, 64);
+      config.search_offset = static_cast<int>(k) == odd_scene ? odd_offset : offset;
+      table.add(scenes[k], config, {count, count});
+    }
+    return table.check_frames().size();
+  };
+  CHECK_EQ(frame_failures(128, 128, -1, 0), 0);
+  CHECK_EQ(frame_failures(0, 0, -1, 0), 0);
+  CHECK_EQ(frame_failures(128, 0, -1, 0), 2);
+  CHECK_EQ(frame_failures(0, 128, -1, 0), 2);
+  CHECK_EQ(frame_failures(128, 128, 2, 64), 1);
+
+  std::vector<tmk::SceneParams> shifted = tmk::accuracy_scenes(128);
+  CHECK_EQ(shifted[1].disparity_base, 128);
+  CHECK(!tmk::same_scene(shifted[1], tmk::accuracy_scenes()[1]));
+  tmk::Config config = tmk::Config::for_frame(320, 240, 64);
+  config.search_offset = 128;
+  CHECK(tmk::at_reset_settings(config));
+  tmk::AccuracyTable table({"tested", "double model"});
+  for (const tmk::SceneParams& params : shifted) table.add(params, config, {count, count});
+  CHECK_EQ(table.offset(), 128);
+  CHECK(table.check(0).empty());
+  count.bad = 61;
+  tmk::AccuracyTable missed({"tested", "double model"});
+  for (const tmk::SceneParams& params : shifted) missed.add(params, config, {count, count});
+  CHECK(missed.check_frames().empty());
+  CHECK_EQ(missed.check_limits(0).size(), 1);
+}
+
 // Speed of a 1280x96 frame at 128 levels
 // We time the process's CPU time rather than the wall clock, because CI shares the
 // machine with layout runs and the wall-clock figure grows with their load.
@@ -2577,6 +2616,7 @@ int main() {
       {"offset_gray", test_offset_gray},
       {"offset_relation_scenes", test_offset_relation_scenes},
       {"offset_relation_paths", test_offset_relation_paths},
+      {"offset_accuracy_table", test_offset_accuracy_table},
       {"speed", test_speed},
   };
   for (const auto& test : tests) {
