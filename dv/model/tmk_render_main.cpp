@@ -164,8 +164,8 @@ int main(int argc, char** argv) {
 
   size_t occluded = 0;
   for (uint8_t flag : frame.occluded) occluded += flag;
-  std::printf("%s %dx%d levels %d seed %llu meshes %s/%s: %zu of %zu pixels occluded\n",
-              tmk::scene_kind_name(params.kind), frame.width, frame.height, params.levels,
+  std::printf("%s %dx%d levels %d base %d seed %llu meshes %s/%s: %zu of %zu pixels occluded\n",
+              tmk::scene_kind_name(params.kind), frame.width, frame.height, params.levels, params.disparity_base,
               static_cast<unsigned long long>(params.seed), tmk::mesh_kind_name(params.left_mesh),
               tmk::mesh_kind_name(params.right_mesh), occluded, frame.occluded.size());
   return ok ? 0 : 1;
