@@ -16,7 +16,7 @@ void usage() {
                "usage: tmk_render --out PREFIX [--kind slanted|steps|periodic|flat|gray|mixed]\n"
                "                  [--width W] [--height H] [--levels L] [--seed N]\n"
                "                  [--mesh-left KIND] [--mesh-right KIND] [--supersample S]\n"
-               "                  [--shift ROWS]\n"
+               "                  [--shift ROWS] [--disparity-base LEVELS]\n"
                "mesh kinds: identity radial vertical outside extreme\n");
 }
 
@@ -99,6 +99,8 @@ int main(int argc, char** argv) {
       params.supersample = std::atoi(value.c_str());
     } else if (option == "--shift") {
       params.vertical_shift = std::atof(value.c_str());
+    } else if (option == "--disparity-base") {
+      params.disparity_base = std::atoi(value.c_str());
     } else {
       usage();
       return 2;
@@ -162,8 +164,8 @@ int main(int argc, char** argv) {
 
   size_t occluded = 0;
   for (uint8_t flag : frame.occluded) occluded += flag;
-  std::printf("%s %dx%d levels %d seed %llu meshes %s/%s: %zu of %zu pixels occluded\n",
-              tmk::scene_kind_name(params.kind), frame.width, frame.height, params.levels,
+  std::printf("%s %dx%d levels %d base %d seed %llu meshes %s/%s: %zu of %zu pixels occluded\n",
+              tmk::scene_kind_name(params.kind), frame.width, frame.height, params.levels, params.disparity_base,
               static_cast<unsigned long long>(params.seed), tmk::mesh_kind_name(params.left_mesh),
               tmk::mesh_kind_name(params.right_mesh), occluded, frame.occluded.size());
   return ok ? 0 : 1;
