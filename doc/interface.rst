@@ -870,10 +870,12 @@ when no column of the window reaches left of column 0 at ``d``, that is for
 every pixel with a candidate. At ``o = 0`` the test, when on, fails at every
 pixel with ``x >= 17``, where ``C2`` ties with ``C1`` at 0, and passes at every
 other pixel. With an offset it fails at every pixel with ``x >= o + 17`` for
-the same reason. At ``o <= x < o + 17`` the cost grows from ``o`` on when the
-weight of distance 0 is nonzero, ``C2`` is ``H(o + 2)`` where that is a
-candidate, and the rule above decides. With the test off it fails at no pixel
-with a candidate.
+the same reason. At ``o <= x < o + 17`` ``C2`` is ``H(o + 2)`` where that is
+a candidate, and it exceeds ``C1`` when the weight of distance 0 is nonzero. The
+test then passes where ``C1`` is 0 (``x >= o + 15``), and elsewhere the ratio
+decides. For example, a 64 by 16 gray frame at 16 levels and ``o = 20`` keeps
+pixels 20 to 36 valid at ratio 16, and only pixels 20, 21, 35 and 36 at ratio
+255. With the test off it fails at no pixel with a candidate.
 
 The margin test compares the gap between the two costs with the total weight
 ``Wt`` of the pixel, defined in section "Right view". With ``f`` =
@@ -1182,5 +1184,7 @@ most 6%.
 These limits hold at search offset 0. The test plan also renders the same
 scenes with every disparity 128 levels larger and runs them at ``o = 128``.
 Its bad rate is reported beside the limit of 6% and the double model's rate at
-the same offset. The path costs are exact integers, so there is no double model of
+the same offset. Note that the two rates count different pixels, because every
+pixel with ``x < t + 128`` is occluded in the shifted set (about 57% of the
+pixels of the set at offset 0 remain, none left of column 128). The path costs are exact integers, so there is no double model of
 SGM mode and the two limits against it apply to ASW mode only.
