@@ -1,9 +1,10 @@
 // Vertical aggregation: turns each column packet into G groups of 16 vertical
 // sums, one group per cycle, in disparity order.
 //
-// tmk_vagg_issue holds the packet and issues its groups, the sixteen lanes own
-// the right-census window and the sums, and tmk_vagg_out rotates the sums back
-// to disparity order into the output FIFO. Groups are issued only against free
+// tmk_vagg_issue holds the packet and issues its groups, tmk_vagg_delay holds
+// back the right codes by the search offset o, the sixteen lanes own the
+// right-census window and the sums, and tmk_vagg_out rotates the sums back to
+// window order into the output FIFO. Groups are issued only against free
 // output FIFO entries, so group_ready_i never reaches the lane pipelines.
 module tmk_vagg
   import tmk_pkg::*;
@@ -15,7 +16,7 @@ module tmk_vagg
     // The assertions read the reset in disable iff, which is not a synchronous use
     input  logic           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only ndisp, the census point count and the mode are used here
+    // Only ndisp, the census point count, the mode and the offset are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tmk_frame_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,6 +39,9 @@ module tmk_vagg
 
   // Packet stage
   logic flush;
+  logic column_ready;
+  logic step;
+  code_t [WindowSize-1:0] column;
   logic [Lanes-1:0] write;
   logic row_start;
   logic [GroupWidth-1:0] write_slot;
@@ -45,7 +49,7 @@ module tmk_vagg
   logic issue;
   logic lane_issue;
   logic [GroupWidth-1:0] group;
-  coord_t xc;
+  logic signed [CoordWidth:0] right_x;
   code_t [WindowSize-1:0] code_left;
   wcode_t [WindowSize-1:0] weight;
   logic [GroupWidth-1:0] out_group;
@@ -62,6 +66,7 @@ module tmk_vagg
       .rst_ni            (rst_ni),
       .ndisp_i           (cfg_i.ndisp),
       .sgm_enable_i      (cfg_i.sgm_enable),
+      .offset_i          (cfg_i.search_offset),
       .frame_start_i     (frame_start_i),
       .frame_abort_i     (frame_abort_i),
       .flush_o           (flush),
@@ -73,6 +78,8 @@ module tmk_vagg
       .side_i            (pkt_i.side),
       .pkt_valid_i       (pkt_valid_i),
       .pkt_ready_o       (pkt_ready_o),
+      .column_ready_i    (column_ready),
+      .step_o            (step),
       .write_o           (write),
       .row_start_o       (row_start),
       .write_slot_o      (write_slot),
@@ -80,7 +87,7 @@ module tmk_vagg
       .issue_o           (issue),
       .lane_issue_o      (lane_issue),
       .group_o           (group),
-      .xc_o              (xc),
+      .right_x_o         (right_x),
       .code_left_o       (code_left),
       .weight_o          (weight),
       .out_group_o       (out_group),
@@ -88,6 +95,20 @@ module tmk_vagg
       .out_rotate_o      (out_rotate),
       .out_side_o        (out_side),
       .out_col_weight_o  (out_col_weight)
+  );
+
+  // Right-column delay
+  tmk_vagg_delay #(
+      .Depth(SearchRange)
+  ) u_delay (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush),
+      .offset_i(cfg_i.search_offset),
+      .column_i(pkt_i.code_right),
+      .step_i  (step),
+      .ready_o (column_ready),
+      .column_o(column)
   );
 
   // Lanes
@@ -106,10 +127,10 @@ module tmk_vagg
         .write_i       (write[b]),
         .row_start_i   (row_start),
         .write_slot_i  (write_slot),
-        .column_i      (pkt_i.code_right),
+        .column_i      (column),
         .issue_i       (lane_issue),
         .group_i       (group),
-        .xc_i          (xc),
+        .right_x_i     (right_x),
         .census_count_i(cfg_i.census_count),
         .code_left_i   (code_left),
         .weight_i      (weight),

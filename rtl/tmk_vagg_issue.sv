@@ -1,54 +1,59 @@
 // Packet stage of tmk_vagg: holds a column packet while its G groups issue to
 // the lanes, one group per cycle, against the credits of the output FIFO.
 //
-// The right codes of a packet bypass this stage into the window of lane
-// xc mod 16, and we only raise that lane's write. The left codes and weights
-// wait in the packet register. The stage registers carry each group's order
-// fields and the column weight Sv alongside the lane pipelines.
+// The right codes of a packet reach the window through the column delay, and
+// we only raise the write of lane xr mod 16 for the delayed column
+// xr = xc - o. The left codes and weights wait in the packet register. The
+// stage registers carry each group's order fields and the column weight Sv
+// alongside the lane pipelines.
 module tmk_vagg_issue
   import tmk_pkg::*;
 #(
     parameter tmk_cfg_t    Cfg    = TmkDefaultCfg,
     parameter int unsigned Stages = VaggStages
 ) (
-    input  logic                            clk_i,
+    input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions read the reset in disable iff, which is not a synchronous use
-    input  logic                            rst_ni,
+    input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       [       DispWidth:0] ndisp_i,
-    input  logic                            sgm_enable_i,
-    input  logic                            frame_start_i,
-    input  logic                            frame_abort_i,
-    output logic                            flush_o,
+    input  logic        [       DispWidth:0] ndisp_i,
+    input  logic                             sgm_enable_i,
+    input  logic        [   OffsetWidth-1:0] offset_i,
+    input  logic                             frame_start_i,
+    input  logic                             frame_abort_i,
+    output logic                             flush_o,
     // Column packet without its right codes
-    input  code_t      [    WindowSize-1:0] code_left_i,
-    input  wcode_t     [    WindowSize-1:0] weight_i,
-    input  coord_t                          xc_i,
+    input  code_t       [    WindowSize-1:0] code_left_i,
+    input  wcode_t      [    WindowSize-1:0] weight_i,
+    input  coord_t                           xc_i,
     // Row of the packet, used by the assertions only
-    input  coord_t                          y_i,
-    input  logic                            phantom_i,
-    input  tmk_hside_t                      side_i,
-    input  logic                            pkt_valid_i,
-    output logic                            pkt_ready_o,
+    input  coord_t                           y_i,
+    input  logic                             phantom_i,
+    input  tmk_hside_t                       side_i,
+    input  logic                             pkt_valid_i,
+    output logic                             pkt_ready_o,
+    // Column delay: codes of the next step ready, step taken
+    input  logic                             column_ready_i,
+    output logic                             step_o,
     // Window writes
-    output logic       [     Cfg.Lanes-1:0] write_o,
-    output logic                            row_start_o,
-    output logic       [    GroupWidth-1:0] write_slot_o,
+    output logic        [     Cfg.Lanes-1:0] write_o,
+    output logic                             row_start_o,
+    output logic        [    GroupWidth-1:0] write_slot_o,
     // Group issue
-    input  logic                            credit_available_i,
-    output logic                            issue_o,
-    output logic                            lane_issue_o,
-    output logic       [    GroupWidth-1:0] group_o,
-    output coord_t                          xc_o,
-    output code_t      [    WindowSize-1:0] code_left_o,
-    output wcode_t     [    WindowSize-1:0] weight_o,
+    input  logic                             credit_available_i,
+    output logic                             issue_o,
+    output logic                             lane_issue_o,
+    output logic        [    GroupWidth-1:0] group_o,
+    output logic signed [      CoordWidth:0] right_x_o,
+    output code_t       [    WindowSize-1:0] code_left_o,
+    output wcode_t      [    WindowSize-1:0] weight_o,
     // Group leaving the last stage
-    output logic       [    GroupWidth-1:0] out_group_o,
-    output logic                            out_group_last_o,
-    output logic       [     LaneWidth-1:0] out_rotate_o,
-    output tmk_hside_t                      out_side_o,
-    output logic       [ColWeightWidth-1:0] out_col_weight_o
+    output logic        [    GroupWidth-1:0] out_group_o,
+    output logic                             out_group_last_o,
+    output logic        [     LaneWidth-1:0] out_rotate_o,
+    output tmk_hside_t                       out_side_o,
+    output logic        [ColWeightWidth-1:0] out_col_weight_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -84,7 +89,7 @@ module tmk_vagg_issue
   logic pkt_valid_q;
   code_t [WindowSize-1:0] code_left_q;
   wcode_t [WindowSize-1:0] weight_q;
-  coord_t xc_q;
+  logic signed [CoordWidth:0] right_x_q;
   logic phantom_q;
   tmk_hside_t side_q;
   logic [GroupWidth-1:0] group_q;
@@ -94,8 +99,18 @@ module tmk_vagg_issue
 
   assign last_group = group_q == group_max;
   assign issue = pkt_valid_q && !flush && credit_available_i;
-  assign pkt_ready_o = flush || !pkt_valid_q || (issue && last_group);
+  assign pkt_ready_o = flush || (column_ready_i && (!pkt_valid_q || (issue && last_group)));
   assign accept = pkt_valid_i && pkt_ready_o && !flush;
+  assign step_o = accept;
+
+  // Delayed column of the step, negative while it belongs to an earlier row
+  logic signed [CoordWidth:0] right_x;
+
+  assign right_x = $signed(
+      {1'b0, xc_i}
+  ) - $signed(
+      {{(CoordWidth + 1 - OffsetWidth) {1'b0}}, offset_i}
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +136,7 @@ module tmk_vagg_issue
     if (accept) begin
       code_left_q <= code_left_i;
       weight_q    <= phantom_i ? '0 : sgm_enable_i ? SgmCentreWeight : weight_i;
-      xc_q        <= xc_i;
+      right_x_q   <= right_x;
       phantom_q   <= phantom_i;
       side_q      <= side_i;
     end
@@ -130,18 +145,18 @@ module tmk_vagg_issue
   assign issue_o      = issue;
   assign lane_issue_o = issue && !phantom_q;
   assign group_o      = group_q;
-  assign xc_o         = xc_q;
+  assign right_x_o    = right_x_q;
   assign code_left_o  = code_left_q;
 
-  // Window write into lane xc mod 16
+  // Window write of column xr into lane xr mod 16
   logic column_write;
 
-  assign column_write = accept && !phantom_i;
-  assign row_start_o  = xc_i == '0;
-  assign write_slot_o = xc_i[LaneWidth+:GroupWidth];
+  assign column_write = accept && !phantom_i && !right_x[CoordWidth];
+  assign row_start_o  = right_x == '0;
+  assign write_slot_o = right_x[LaneWidth+:GroupWidth];
 
   for (genvar b = 0; b < Lanes; b++) begin : gen_write
-    assign write_o[b] = column_write && xc_i[LaneWidth-1:0] == LaneWidth'(b);
+    assign write_o[b] = column_write && right_x[LaneWidth-1:0] == LaneWidth'(b);
   end
 
   // Stage registers, valid bits kept by the output FIFO
@@ -151,7 +166,7 @@ module tmk_vagg_issue
   always_ff @(posedge clk_i) begin
     stage_q[0].group      <= group_q;
     stage_q[0].group_last <= last_group;
-    stage_q[0].rotate     <= xc_q[LaneWidth-1:0];
+    stage_q[0].rotate     <= right_x_q[LaneWidth-1:0];
     stage_q[0].side       <= side_q;
     weight_stage_q        <= weight_q;
     for (int s = 1; s < Stages; s++) begin
@@ -232,6 +247,21 @@ module tmk_vagg_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pkt_valid_q |-> ndisp_i[LaneWidth-1:0] == '0 && group_count != '0 &&
     group_count <= GroupCountWidth'(2 ** GroupWidth));
+
+  // Search window inside the range, and the delayed column inside its bounds
+  logic [OffsetWidth:0] window_end;
+
+  assign window_end = {1'b0, offset_i} + (OffsetWidth + 1)'(ndisp_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pkt_valid_q |-> window_end <= (OffsetWidth + 1)'(SearchRange))
+  else $error("tmk_vagg_issue: offset %0d with %0d levels beyond the range", offset_i, ndisp_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_valid_q |-> right_x_q > -$signed(
+      (CoordWidth + 1)'(SearchRange)
+  ) && right_x_q < $signed(
+      (CoordWidth + 1)'(Cfg.MaxWidth + HalfWindowSize)
+  ));
 `endif
 
 endmodule

@@ -1,35 +1,37 @@
 // Vertical pass lane b: owns right census columns xr with xr mod 16 = b
-// and sums the 31 weighted costs of one disparity per group.
+// and sums the 31 weighted costs of one window index per group.
 //
-// The window holds 8 columns (slot xr[6:4]), so in group g the lane serves
-// disparity d = 16g + ((xc - b) mod 16). A disparity that reaches left of
-// column 0 takes cost N. Stage 1 forms the costs, stages 2 to 4 the adder tree.
+// The window holds 8 columns (slot xr[6:4]). With xr = xc - o the newest
+// column of the step, the lane serves window index k = 16g + ((xr - b) mod 16)
+// in group g and reads right column xr - k. A column left of column 0 takes
+// cost N, and xr is negative while the step has no column of its own row yet.
+// Stage 1 forms the costs, stages 2 to 4 the adder tree.
 module tmk_vagg_lane
   import tmk_pkg::*;
 #(
     parameter tmk_cfg_t    Cfg    = TmkDefaultCfg,
     parameter int unsigned Stages = 4
 ) (
-    input  logic                    clk_i,
+    input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions read the reset in disable iff, which is not a synchronous use
-    input  logic                    rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic   [ LaneWidth-1:0] lane_i,
-    input  logic                    flush_i,
-    input  logic                    write_i,
-    input  logic                    row_start_i,
-    input  logic   [GroupWidth-1:0] write_slot_i,
-    input  code_t  [WindowSize-1:0] column_i,
+    input  logic        [ LaneWidth-1:0] lane_i,
+    input  logic                         flush_i,
+    input  logic                         write_i,
+    input  logic                         row_start_i,
+    input  logic        [GroupWidth-1:0] write_slot_i,
+    input  code_t       [WindowSize-1:0] column_i,
     // A group of a step with codes issues, used by the assertions only
-    input  logic                    issue_i,
-    input  logic   [GroupWidth-1:0] group_i,
-    input  coord_t                  xc_i,
-    input  logic   [ CostWidth-1:0] census_count_i,
-    input  code_t  [WindowSize-1:0] code_left_i,
-    input  wcode_t [WindowSize-1:0] weight_i,
-    input  logic   [    Stages-1:0] stage_valid_i,
-    output vsum_t                   sum_o
+    input  logic                         issue_i,
+    input  logic        [GroupWidth-1:0] group_i,
+    input  logic signed [  CoordWidth:0] right_x_i,
+    input  logic        [ CostWidth-1:0] census_count_i,
+    input  code_t       [WindowSize-1:0] code_left_i,
+    input  wcode_t      [WindowSize-1:0] weight_i,
+    input  logic        [    Stages-1:0] stage_valid_i,
+    output vsum_t                        sum_o
 );
 
   localparam int unsigned Slots = Cfg.MaxDisp / Cfg.Lanes;
@@ -73,19 +75,21 @@ module tmk_vagg_lane
     end
   end
 
-  // Disparity and slot of this lane
+  // Window index and slot of this lane
   logic [LaneWidth-1:0] lane_offset;
-  logic [SlotIndexWidth-1:0] disparity;
+  logic [SlotIndexWidth-1:0] window_index;
   logic [SlotIndexWidth-1:0] right_column;
   logic [GroupWidth-1:0] read_slot;
   logic left_of_frame;
   logic use_window;
 
-  assign lane_offset = xc_i[LaneWidth-1:0] - lane_i;
-  assign disparity = {group_i, lane_offset};
-  assign right_column = xc_i[SlotIndexWidth-1:0] - disparity;
+  assign lane_offset = right_x_i[LaneWidth-1:0] - lane_i;
+  assign window_index = {group_i, lane_offset};
+  assign right_column = right_x_i[SlotIndexWidth-1:0] - window_index;
   assign read_slot = right_column[SlotIndexWidth-1:LaneWidth];
-  assign left_of_frame = CoordWidth'(disparity) > xc_i;
+  assign left_of_frame = $signed(
+      {{(CoordWidth + 1 - SlotIndexWidth) {1'b0}}, window_index}
+  ) > right_x_i;
   assign use_window = !left_of_frame && present_q[read_slot];
 
   // Popcount of 24 bits as a tree

@@ -1,8 +1,8 @@
-// Output stage of tmk_vagg: rotates the lane sums back to disparity order and
+// Output stage of tmk_vagg: rotates the lane sums back to window order and
 // queues each group in the output FIFO.
 //
-// Lane b serves disparity 16g + ((xc - b) mod 16), so output lane l takes the
-// sum of lane (xc - l) mod 16. The FIFO hands out the credits against which
+// Lane b serves window index 16g + ((xr - b) mod 16) with xr = xc - o, so
+// output lane l takes the sum of lane (xr - l) mod 16. The FIFO hands out the credits against which
 // tmk_vagg_issue issues groups, so group_ready_i never reaches the lanes.
 module tmk_vagg_out
   import tmk_pkg::*;
@@ -46,7 +46,7 @@ module tmk_vagg_out
 
   assign stage_valid_o = stage_valid;
 
-  // Back to disparity order: output lane l comes from lane (xc - l) mod 16
+  // Back to window order: output lane l comes from lane (xr - l) mod 16
   tmk_vgroup_t result;
 
   always_comb begin

@@ -23,6 +23,7 @@ rtl/tmk_cwgt_census.sv
 rtl/tmk_cwgt_vweight.sv
 rtl/tmk_cwgt_hweight.sv
 rtl/tmk_cwgt.sv
+rtl/tmk_vagg_delay.sv
 rtl/tmk_vagg_lane.sv
 rtl/tmk_vagg_issue.sv
 rtl/tmk_vagg_out.sv

@@ -5,7 +5,9 @@
 // groups between the units and the horizontal groups at the end are compared
 // with V, H and the weight sums Sv and Wt computed here from the formulas.
 // In SGM mode both units take weight code 1 at the centre and 0 elsewhere, so
-// V is the cost C of the centre row and H is V of the centre column.
+// V is the cost C of the centre row and H is V of the centre column. With a
+// search offset o, lane l of group g holds window index k = 16g + l, the
+// disparity o + k.
 module tb_agg;
   import tmk_pkg::*;
 
@@ -80,6 +82,7 @@ module tb_agg;
   int cycle = 0;
 
   bit sgm = 1'b0;
+  int offset = 0;
 
   // Weight codes that the units apply in the current mode
   function automatic wcode_t vertical_code(tmk_col_pkt_t p, int j);
@@ -160,7 +163,7 @@ module tb_agg;
       packets.push_back(p);
     end
 
-    // Vertical sums from the cost formula, right codes taken from the step of column x - d
+    // Vertical sums from the cost formula, right codes taken from the step of column x - o - k
     for (int k = 0; k < steps; k++) begin
       int xc = int'(packets[k].xc);
       int y = int'(packets[k].y);
@@ -169,19 +172,20 @@ module tb_agg;
       for (int j = 0; j < WindowSize; j++) begin
         if (!packets[k].phantom) column_weight[k] += weight_of(vertical_code(packets[k], j));
       end
-      for (int d = 0; d < ndisp; d++) begin
+      for (int index = 0; index < ndisp; index++) begin
         int sum = 0;
+        int right = xc - offset - index;
         for (int j = 0; j < WindowSize; j++) begin
           int cost;
           if (packets[k].phantom || vertical_code(packets[k], j) == 0) continue;
-          if (xc - d < 0) begin
+          if (right < 0) begin
             cost = points;
           end else begin
-            cost = $countones(packets[k].code_left[j] ^ packets[y*width+xc-d].code_right[j]);
+            cost = $countones(packets[k].code_left[j] ^ packets[y*width+right].code_right[j]);
           end
           sum += cost * weight_of(vertical_code(packets[k], j));
         end
-        vref[k][d] = sum;
+        vref[k][index] = sum;
       end
       for (int g = 0; g < groups; g++) begin
         tmk_vgroup_t v;
@@ -322,10 +326,15 @@ module tb_agg;
   end
 
   // One frame from frame start to its last horizontal group
+  // At an offset the delay takes a read and a write slot per step, so one
+  // group per step takes two cycles a step
   task automatic run_frame(string name, int width, int height, int ndisp, int points, int gap,
-                           int stall, bit check_rate);
+                           int stall, bit check_rate, int search_offset = 0);
     int h_total;
     int start_cycle;
+    int period;
+    offset = search_offset;
+    period = (search_offset != 0 && ndisp == LaneCount) ? 2 : 1;
     build_frame(width, height, ndisp, points);
     h_total = expected_h.size();
     @(posedge clk);
@@ -335,6 +344,7 @@ module tb_agg;
     cfg.ndisp <= (DispWidth + 1)'(ndisp);
     cfg.census_count <= CostWidth'(points);
     cfg.sgm_enable <= sgm;
+    cfg.search_offset <= OffsetWidth'(search_offset);
     in_gap_percent <= gap;
     stall_percent <= stall;
     frame_start <= 1'b1;
@@ -351,17 +361,21 @@ module tb_agg;
     end
     driving <= 1'b0;
     repeat (20) @(posedge clk);
-    if (check_rate && h_last_cycle - h_first_cycle + 1 > h_total) begin
+    if (check_rate && h_last_cycle - h_first_cycle + 1 > period * h_total) begin
       errors++;
       $error("MISMATCH: frame %s took %0d cycles for %0d groups", name,
              h_last_cycle - h_first_cycle + 1, h_total);
     end
-    $display("frame %s: %0dx%0d, %0d levels, %0d points, %0d horizontal groups in %0d cycles",
-             name, width, height, ndisp, points, h_total, h_last_cycle - h_first_cycle + 1);
+    $display(
+        "frame %s: %0dx%0d, %0d levels, offset %0d, %0d points, %0d horizontal groups in %0d cycles",
+        name, width, height, ndisp, search_offset, points, h_total,
+        h_last_cycle - h_first_cycle + 1);
   endtask
 
   // A frame cut by an abort after a number of packets
-  task automatic abort_frame(int width, int height, int ndisp, int points, int packets_before);
+  task automatic abort_frame(int width, int height, int ndisp, int points, int packets_before,
+                             int search_offset = 0);
+    offset = search_offset;
     build_frame(width, height, ndisp, points);
     @(posedge clk);
     cfg <= '0;
@@ -370,6 +384,7 @@ module tb_agg;
     cfg.ndisp <= (DispWidth + 1)'(ndisp);
     cfg.census_count <= CostWidth'(points);
     cfg.sgm_enable <= sgm;
+    cfg.search_offset <= OffsetWidth'(search_offset);
     in_gap_percent <= 10;
     stall_percent <= 30;
     frame_start <= 1'b1;
@@ -387,6 +402,50 @@ module tb_agg;
     repeat (4) @(posedge clk);
     $display("frame aborted after %0d packets", packets_before);
   endtask
+
+  // A frame cut by the start of the next one after a number of packets. The
+  // flush drops every output of the cut frame, and the next frame follows.
+  task automatic restart_frame(int width, int height, int ndisp, int points, int packets_before,
+                               int search_offset);
+    offset = search_offset;
+    build_frame(width, height, ndisp, points);
+    @(posedge clk);
+    cfg <= '0;
+    cfg.width <= coord_t'(width);
+    cfg.height <= coord_t'(height);
+    cfg.ndisp <= (DispWidth + 1)'(ndisp);
+    cfg.census_count <= CostWidth'(points);
+    cfg.sgm_enable <= sgm;
+    cfg.search_offset <= OffsetWidth'(search_offset);
+    in_gap_percent <= 10;
+    stall_percent <= 30;
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    driving <= 1'b1;
+    while (sent < packets_before) @(posedge clk);
+    frame_start <= 1'b1;
+    driving <= 1'b0;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    expected_v.delete();
+    expected_h.delete();
+    $display("frame restarted after %0d packets", packets_before);
+  endtask
+
+  // Largest offset that leaves the window inside the range
+  function automatic int random_offset(int ndisp);
+    int top = SearchRange - ndisp;
+    case ($urandom_range(
+        3
+    ))
+      0: return 0;
+      1: return top;
+      default: return $urandom_range(top);
+    endcase
+  endfunction
+
+  int offset_list[] = '{0, 1, 2, 15, 16, 17, 127, 128};
 
   initial begin
     int seed;
@@ -447,6 +506,57 @@ module tb_agg;
     // Back to ASW mode
     sgm = 1'b0;
     run_frame("asw_after_sgm", 64, 2, 32, 12, 10, 10, 1'b0);
+
+    // Search offset at full rate, one group a cycle at G = 8 and one group in
+    // two cycles at G = 1
+    run_frame("offset_full_rate", 160, 2, 128, 24, 0, 0, 1'b1, 17);
+    run_frame("offset_full_rate_top", 272, 2, 128, 24, 0, 0, 1'b1, 128);
+    run_frame("offset_full_rate_16", 64, 2, 16, 9, 0, 0, 1'b1, 1);
+
+    // Offsets around the lane, slot and window boundaries at G = 8 and G = 1,
+    // with output backpressure
+    foreach (offset_list[n]) begin
+      run_frame($sformatf("offset%0d_g8", offset_list[n]), 16 * ((offset_list[n] + 159) / 16), 2,
+                128, 24, 20, 30, 1'b0, offset_list[n]);
+      run_frame($sformatf("offset%0d_g1", offset_list[n]), 16 * ((offset_list[n] + 47) / 16), 2, 16,
+                24, 20, 30, 1'b0, offset_list[n]);
+    end
+
+    // Top of the range at 16 and 64 levels
+    run_frame("offset240_16", 288, 2, 16, 20, 20, 30, 1'b0, 240);
+    run_frame("offset160_64", 256, 2, 64, 20, 20, 30, 1'b0, 160);
+
+    // Frames no wider than the offset, where no column has a candidate
+    run_frame("offset_width_equal", 64, 2, 128, 24, 10, 30, 1'b0, 64);
+    run_frame("offset_width_below", 32, 3, 16, 24, 10, 30, 1'b0, 200);
+
+    // Restart and abort in mid-frame with an offset, each followed by a
+    // frame at another offset
+    restart_frame(160, 2, 128, 24, 200, 33);
+    run_frame("after_restart", 160, 2, 128, 24, 10, 20, 1'b0, 2);
+    restart_frame(96, 2, 16, 12, 120, 2);
+    run_frame("after_restart_16", 96, 2, 16, 12, 10, 20, 1'b0, 17);
+    abort_frame(160, 2, 128, 24, 150, 100);
+    run_frame("after_offset_abort", 160, 2, 128, 24, 10, 20, 1'b0, 16);
+    abort_frame(64, 2, 16, 12, 70, 15);
+    run_frame("after_offset_abort_16", 64, 2, 16, 12, 10, 20, 1'b0, 0);
+
+    // SGM mode with an offset
+    sgm = 1'b1;
+    run_frame("sgm_offset", 160, 2, 64, 24, 20, 30, 1'b0, 17);
+    run_frame("sgm_offset_top", 272, 2, 128, 24, 0, 30, 1'b0, 128);
+    sgm = 1'b0;
+
+    // Random shapes at random offsets
+    for (int n = 0; n < 8; n++) begin
+      int width;
+      int ndisp;
+      width = 16 * $urandom_range(20, 1);
+      ndisp = 16 * $urandom_range(8, 1);
+      run_frame($sformatf("offset_random%0d", n), width, $urandom_range(3, 1), ndisp,
+                $urandom_range(24, 1), $urandom_range(40), $urandom_range(40), 1'b0, random_offset(
+                ndisp));
+    end
 
     if (errors != 0) $fatal(1, "MISMATCH: %0d errors", errors);
     $display("PASS tb_agg seed %0d", seed);

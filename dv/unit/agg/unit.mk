@@ -4,8 +4,10 @@ UNIT_TESTS += unit-agg
 AGG_BUILD := $(BUILD)/unit/agg
 AGG_SOURCES := \
 	rtl/tmk_pkg.sv \
+	rtl/tmk_ram_sp.sv \
 	rtl/tmk_fifo.sv \
 	rtl/tmk_credit_fifo.sv \
+	rtl/tmk_vagg_delay.sv \
 	rtl/tmk_vagg_lane.sv \
 	rtl/tmk_vagg_issue.sv \
 	rtl/tmk_vagg_out.sv \
