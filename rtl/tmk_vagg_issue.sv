@@ -104,13 +104,13 @@ module tmk_vagg_issue
   assign step_o = accept;
 
   // Delayed column of the step, negative while it belongs to an earlier row
+  logic signed [CoordWidth:0] step_x;
+  logic signed [CoordWidth:0] offset_x;
   logic signed [CoordWidth:0] right_x;
 
-  assign right_x = $signed(
-      {1'b0, xc_i}
-  ) - $signed(
-      {{(CoordWidth + 1 - OffsetWidth) {1'b0}}, offset_i}
-  );
+  assign step_x   = {1'b0, xc_i};
+  assign offset_x = (CoordWidth + 1)'(offset_i);
+  assign right_x  = step_x - offset_x;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

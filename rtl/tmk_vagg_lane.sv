@@ -80,6 +80,7 @@ module tmk_vagg_lane
   logic [SlotIndexWidth-1:0] window_index;
   logic [SlotIndexWidth-1:0] right_column;
   logic [GroupWidth-1:0] read_slot;
+  logic signed [CoordWidth:0] index_x;
   logic left_of_frame;
   logic use_window;
 
@@ -87,9 +88,8 @@ module tmk_vagg_lane
   assign window_index = {group_i, lane_offset};
   assign right_column = right_x_i[SlotIndexWidth-1:0] - window_index;
   assign read_slot = right_column[SlotIndexWidth-1:LaneWidth];
-  assign left_of_frame = $signed(
-      {{(CoordWidth + 1 - SlotIndexWidth) {1'b0}}, window_index}
-  ) > right_x_i;
+  assign index_x = (CoordWidth + 1)'(window_index);
+  assign left_of_frame = index_x > right_x_i;
   assign use_window = !left_of_frame && present_q[read_slot];
 
   // Popcount of 24 bits as a tree
