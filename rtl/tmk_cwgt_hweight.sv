@@ -178,7 +178,7 @@ module tmk_cwgt_hweight
   initial begin
     assert (Cfg.Window == WindowSize)
     else $fatal(1, "tmk_cwgt_hweight: window differs from the package");
-    assert (2 ** OffsetWidth <= DelayDepth)
+    assert (2 ** SearchOffsetWidth <= DelayDepth)
     else $fatal(1, "tmk_cwgt_hweight: right flag delay shorter than the largest offset");
   end
 
@@ -246,8 +246,8 @@ module tmk_cwgt_hweight
     );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   output_formed |-> (OffsetWidth + 1)'(cfg_i.search_offset)
-                   + (OffsetWidth + 1)'(cfg_i.ndisp) <= (OffsetWidth + 1)'(SearchRange))
+                   output_formed |-> (SearchOffsetWidth + 1)'(cfg_i.search_offset)
+                   + (SearchOffsetWidth + 1)'(cfg_i.ndisp) <= (SearchOffsetWidth + 1)'(SearchRange))
   else $error("tmk_cwgt_hweight: search window beyond the range");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -88,7 +88,7 @@ package tmk_pkg;
   // Search offset: the window of MaxDisp levels starts anywhere below SearchRange
   localparam int unsigned SearchRange = 2 * TmkDefaultCfg.MaxDisp;
   localparam int unsigned FullDispWidth = $clog2(SearchRange);
-  localparam int unsigned OffsetWidth = FullDispWidth;
+  localparam int unsigned SearchOffsetWidth = FullDispWidth;
 
   // Pipeline stages of the vertical pass lanes, from a group issue to V
   localparam int unsigned VaggStages = 4;
@@ -234,7 +234,7 @@ package tmk_pkg;
     logic                                     sgm_enable;
     logic [SgmPenaltyWidth-1:0]               sgm_p1;
     logic [SgmPenaltyWidth-1:0]               sgm_p2;
-    logic [OffsetWidth-1:0]                   search_offset;
+    logic [SearchOffsetWidth-1:0]             search_offset;
   } tmk_frame_cfg_t;
 
   // Error events and per-frame counter increments, one-cycle pulses

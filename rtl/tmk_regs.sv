@@ -138,7 +138,7 @@ module tmk_regs
   localparam word_t PostCtrlMask = 32'h0000_0003;
   localparam word_t ConfCtrlMask = word_t'({ConfGainWidth{1'b1}});
   localparam word_t SgmCtrlMask = 32'h007F_7F01;
-  localparam word_t SearchOffsetMask = word_t'({OffsetWidth{1'b1}});
+  localparam word_t SearchOffsetMask = word_t'({SearchOffsetWidth{1'b1}});
   localparam word_t CensusPointMask = 32'h0000_0F0F;
 
   // Default census pattern, DY in [11:8] and DX in [3:0], two's complement
@@ -250,7 +250,7 @@ module tmk_regs
     result.sgm_enable    = config_words[RegSgmCtrl][0];
     result.sgm_p1        = config_words[RegSgmCtrl][8+:SgmPenaltyWidth];
     result.sgm_p2        = config_words[RegSgmCtrl][16+:SgmPenaltyWidth];
-    result.search_offset = config_words[RegSearchOffset][OffsetWidth-1:0];
+    result.search_offset = config_words[RegSearchOffset][SearchOffsetWidth-1:0];
     return result;
   endfunction
 
@@ -325,15 +325,15 @@ module tmk_regs
 
   // Configuration checks on the working registers
   logic [CheckCount-1:0] check_fail;
-  logic [ OffsetWidth:0] search_end;
+  logic [SearchOffsetWidth:0] search_end;
 
   function automatic logic offset_ok(logic [3:0] offset);
     return $signed(offset) >= -4'sd3 && $signed(offset) <= 4'sd3;
   endfunction
 
   // One past the top disparity of the search window, from both 8-bit fields
-  assign search_end = (OffsetWidth + 1)'(config_q[RegSearchOffset][OffsetWidth-1:0])
-      + (OffsetWidth + 1)'(config_q[RegNdisp][DispWidth:0]);
+  assign search_end = (SearchOffsetWidth + 1)'(config_q[RegSearchOffset][SearchOffsetWidth-1:0])
+      + (SearchOffsetWidth + 1)'(config_q[RegNdisp][DispWidth:0]);
 
   always_comb begin
     word_t width;
@@ -374,7 +374,7 @@ module tmk_regs
         check_fail[11] = 1'b1;
       end
     end
-    check_fail[12] = search_end > (OffsetWidth + 1)'(SearchRange);
+    check_fail[12] = search_end > (SearchOffsetWidth + 1)'(SearchRange);
   end
 
   // Frame sequencer
@@ -690,8 +690,8 @@ module tmk_regs
 
   // Every launched frame has its search window inside the range
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRun |-> (OffsetWidth + 1)'(shadow_q.search_offset)
-      + (OffsetWidth + 1)'(shadow_q.ndisp) <= (OffsetWidth + 1)'(SearchRange))
+    state_q == StRun |-> (SearchOffsetWidth + 1)'(shadow_q.search_offset)
+      + (SearchOffsetWidth + 1)'(shadow_q.ndisp) <= (SearchOffsetWidth + 1)'(SearchRange))
   else $error("tmk_regs: search window of the shadow beyond the range");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StAbort |-> cause_q != '0)

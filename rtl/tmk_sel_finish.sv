@@ -12,27 +12,27 @@ module tmk_sel_finish
 #(
     parameter int unsigned KeyWidth = HSumWidth + 1
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                flush_i,
-    input  logic          [         DispWidth:0]                ndisp_i,
-    input  logic          [     OffsetWidth-1:0]                offset_i,
-    input  logic          [ UniquenessWidth-1:0]                uniqueness_i,
-    input  logic          [MarginFloorWidth-1:0]                margin_floor_i,
-    input  logic                                                refine_enable_i,
-    input  logic          [   ConfGainWidth-1:0]                conf_gain_i,
-    input  logic                                                valid_i,
-    input  logic          [                 3:0][ KeyWidth-1:0] key_i,
-    input  logic          [                 3:0][DispWidth-1:0] idx_i,
-    input  hsum_t                                               minus_i,
-    input  hsum_t                                               plus_i,
-    input  coord_t                                              x_i,
-    input  coord_t                                              y_i,
-    input  logic                                                inv_left_i,
-    input  logic          [TotalWeightWidth-1:0]                total_weight_i,
-    input  logic                                                frame_last_i,
-    output logic                                                valid_o,
-    output tmk_left_res_t                                       res_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 flush_i,
+    input  logic          [          DispWidth:0]                ndisp_i,
+    input  logic          [SearchOffsetWidth-1:0]                offset_i,
+    input  logic          [  UniquenessWidth-1:0]                uniqueness_i,
+    input  logic          [ MarginFloorWidth-1:0]                margin_floor_i,
+    input  logic                                                 refine_enable_i,
+    input  logic          [    ConfGainWidth-1:0]                conf_gain_i,
+    input  logic                                                 valid_i,
+    input  logic          [                  3:0][ KeyWidth-1:0] key_i,
+    input  logic          [                  3:0][DispWidth-1:0] idx_i,
+    input  hsum_t                                                minus_i,
+    input  hsum_t                                                plus_i,
+    input  coord_t                                               x_i,
+    input  coord_t                                               y_i,
+    input  logic                                                 inv_left_i,
+    input  logic          [ TotalWeightWidth-1:0]                total_weight_i,
+    input  logic                                                 frame_last_i,
+    output logic                                                 valid_o,
+    output tmk_left_res_t                                        res_o
 );
 
   localparam int unsigned Stages = 11;

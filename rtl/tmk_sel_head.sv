@@ -11,26 +11,26 @@ module tmk_sel_head
 #(
     parameter int unsigned KeyWidth = HSumWidth + 1
 ) (
-    input  logic                                         clk_i,
+    input  logic                                               clk_i,
     // The assertions sample the reset through disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                         rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                         frame_start_i,
-    input  logic                                         frame_abort_i,
-    input  logic        [    DispWidth:0]                ndisp_i,
-    input  logic        [OffsetWidth-1:0]                offset_i,
-    input  tmk_hgroup_t                                  group_i,
-    input  logic                                         group_valid_i,
-    output logic                                         group_ready_o,
-    input  logic                                         left_ok_i,
-    input  logic                                         ring_ok_i,
-    output logic                                         flush_o,
-    output logic                                         advance_o,
-    output tmk_hgroup_t                                  head_o,
-    output logic        [  LaneCount-1:0]                candidate_o,
-    output logic        [  LaneCount-1:0][ KeyWidth-1:0] key_o,
-    output logic        [  LaneCount-1:0][DispWidth-1:0] disparity_o
+    input  logic                                               frame_start_i,
+    input  logic                                               frame_abort_i,
+    input  logic        [          DispWidth:0]                ndisp_i,
+    input  logic        [SearchOffsetWidth-1:0]                offset_i,
+    input  tmk_hgroup_t                                        group_i,
+    input  logic                                               group_valid_i,
+    output logic                                               group_ready_o,
+    input  logic                                               left_ok_i,
+    input  logic                                               ring_ok_i,
+    output logic                                               flush_o,
+    output logic                                               advance_o,
+    output tmk_hgroup_t                                        head_o,
+    output logic        [        LaneCount-1:0]                candidate_o,
+    output logic        [        LaneCount-1:0][ KeyWidth-1:0] key_o,
+    output logic        [        LaneCount-1:0][DispWidth-1:0] disparity_o
 );
 
   typedef logic [DispWidth-1:0] disp_t;

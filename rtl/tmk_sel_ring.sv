@@ -15,31 +15,31 @@ module tmk_sel_ring
     parameter int unsigned Entries   = 128,
     parameter int unsigned FifoDepth = 4
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                flush_i,
-    input  coord_t                                              width_i,
-    input  logic           [    DispWidth:0]                    ndisp_i,
-    input  logic           [OffsetWidth-1:0]                    offset_i,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      flush_i,
+    input  coord_t                                                    width_i,
+    input  logic           [          DispWidth:0]                    ndisp_i,
+    input  logic           [SearchOffsetWidth-1:0]                    offset_i,
     // Last group at the head of the input stage
-    input  logic                                                head_last_i,
-    input  coord_t                                              head_x_i,
-    input  logic                                                head_advance_i,
-    output logic                                                head_ok_o,
+    input  logic                                                      head_last_i,
+    input  coord_t                                                    head_x_i,
+    input  logic                                                      head_advance_i,
+    output logic                                                      head_ok_o,
     // Normalized group
-    input  logic                                                valid_i,
-    input  logic           [ GroupWidth-1:0]                    group_i,
-    input  logic                                                last_i,
-    input  logic           [  LaneCount-1:0][NormCostWidth-1:0] cost_i,
-    input  logic           [  LaneCount-1:0]                    candidate_i,
-    input  coord_t                                              x_i,
-    input  coord_t                                              y_i,
-    input  logic                                                inv_right_i,
-    input  logic                                                frame_last_i,
+    input  logic                                                      valid_i,
+    input  logic           [       GroupWidth-1:0]                    group_i,
+    input  logic                                                      last_i,
+    input  logic           [        LaneCount-1:0][NormCostWidth-1:0] cost_i,
+    input  logic           [        LaneCount-1:0]                    candidate_i,
+    input  coord_t                                                    x_i,
+    input  coord_t                                                    y_i,
+    input  logic                                                      inv_right_i,
+    input  logic                                                      frame_last_i,
     // Final right disparities
-    output tmk_right_res_t                                      right_o,
-    output logic                                                right_valid_o,
-    input  logic                                                right_ready_i
+    output tmk_right_res_t                                            right_o,
+    output logic                                                      right_valid_o,
+    input  logic                                                      right_ready_i
 );
 
   localparam int unsigned DrainEntries = Entries - 1;

@@ -12,48 +12,48 @@ module tmk_vagg_issue
     parameter tmk_cfg_t    Cfg    = TmkDefaultCfg,
     parameter int unsigned Stages = VaggStages
 ) (
-    input  logic                             clk_i,
+    input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions read the reset in disable iff, which is not a synchronous use
-    input  logic                             rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        [       DispWidth:0] ndisp_i,
-    input  logic                             sgm_enable_i,
-    input  logic        [   OffsetWidth-1:0] offset_i,
-    input  logic                             frame_start_i,
-    input  logic                             frame_abort_i,
-    output logic                             flush_o,
+    input  logic        [          DispWidth:0] ndisp_i,
+    input  logic                                sgm_enable_i,
+    input  logic        [SearchOffsetWidth-1:0] offset_i,
+    input  logic                                frame_start_i,
+    input  logic                                frame_abort_i,
+    output logic                                flush_o,
     // Column packet without its right codes
-    input  code_t       [    WindowSize-1:0] code_left_i,
-    input  wcode_t      [    WindowSize-1:0] weight_i,
-    input  coord_t                           xc_i,
+    input  code_t       [       WindowSize-1:0] code_left_i,
+    input  wcode_t      [       WindowSize-1:0] weight_i,
+    input  coord_t                              xc_i,
     // Row of the packet, used by the assertions only
-    input  coord_t                           y_i,
-    input  logic                             phantom_i,
-    input  tmk_hside_t                       side_i,
-    input  logic                             pkt_valid_i,
-    output logic                             pkt_ready_o,
+    input  coord_t                              y_i,
+    input  logic                                phantom_i,
+    input  tmk_hside_t                          side_i,
+    input  logic                                pkt_valid_i,
+    output logic                                pkt_ready_o,
     // Column delay: codes of the next step ready, step taken
-    input  logic                             column_ready_i,
-    output logic                             step_o,
+    input  logic                                column_ready_i,
+    output logic                                step_o,
     // Window writes
-    output logic        [     Cfg.Lanes-1:0] write_o,
-    output logic                             row_start_o,
-    output logic        [    GroupWidth-1:0] write_slot_o,
+    output logic        [        Cfg.Lanes-1:0] write_o,
+    output logic                                row_start_o,
+    output logic        [       GroupWidth-1:0] write_slot_o,
     // Group issue
-    input  logic                             credit_available_i,
-    output logic                             issue_o,
-    output logic                             lane_issue_o,
-    output logic        [    GroupWidth-1:0] group_o,
-    output logic signed [      CoordWidth:0] right_x_o,
-    output code_t       [    WindowSize-1:0] code_left_o,
-    output wcode_t      [    WindowSize-1:0] weight_o,
+    input  logic                                credit_available_i,
+    output logic                                issue_o,
+    output logic                                lane_issue_o,
+    output logic        [       GroupWidth-1:0] group_o,
+    output logic signed [         CoordWidth:0] right_x_o,
+    output code_t       [       WindowSize-1:0] code_left_o,
+    output wcode_t      [       WindowSize-1:0] weight_o,
     // Group leaving the last stage
-    output logic        [    GroupWidth-1:0] out_group_o,
-    output logic                             out_group_last_o,
-    output logic        [     LaneWidth-1:0] out_rotate_o,
-    output tmk_hside_t                       out_side_o,
-    output logic        [ColWeightWidth-1:0] out_col_weight_o
+    output logic        [       GroupWidth-1:0] out_group_o,
+    output logic                                out_group_last_o,
+    output logic        [        LaneWidth-1:0] out_rotate_o,
+    output tmk_hside_t                          out_side_o,
+    output logic        [   ColWeightWidth-1:0] out_col_weight_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -249,12 +249,12 @@ module tmk_vagg_issue
     group_count <= GroupCountWidth'(2 ** GroupWidth));
 
   // Search window inside the range, and the delayed column inside its bounds
-  logic [OffsetWidth:0] window_end;
+  logic [SearchOffsetWidth:0] window_end;
 
-  assign window_end = {1'b0, offset_i} + (OffsetWidth + 1)'(ndisp_i);
+  assign window_end = {1'b0, offset_i} + (SearchOffsetWidth + 1)'(ndisp_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pkt_valid_q |-> window_end <= (OffsetWidth + 1)'(SearchRange))
+    pkt_valid_q |-> window_end <= (SearchOffsetWidth + 1)'(SearchRange))
   else $error("tmk_vagg_issue: offset %0d with %0d levels beyond the range", offset_i, ndisp_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_valid_q |-> right_x_q > -$signed(

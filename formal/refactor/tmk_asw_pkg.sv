@@ -5,7 +5,7 @@ package tmk_asw_pkg;
   // The SGM fields and then the search offset close tmk_frame_cfg_t, so the
   // fields of 1.0 are its upper bits
   localparam int unsigned SgmFieldsWidth = 1 + 2 * SgmPenaltyWidth;
-  localparam int unsigned LaterFieldsWidth = SgmFieldsWidth + OffsetWidth;
+  localparam int unsigned LaterFieldsWidth = SgmFieldsWidth + SearchOffsetWidth;
   localparam int unsigned ReleaseCfgWidth = $bits(tmk_frame_cfg_t) - LaterFieldsWidth;
 
   // A field added anywhere else would shift the fields of 1.0

@@ -300,7 +300,7 @@ module tb_lbuf;
     for (int k = 0; k < WeightTableSize; k++) begin
       config_value.weight_table[k] = wcode_t'(weight_table[k]);
     end
-    config_value.search_offset = OffsetWidth'(search_offset);
+    config_value.search_offset = SearchOffsetWidth'(search_offset);
     return config_value;
   endfunction
 

@@ -551,7 +551,7 @@ module tb_sel;
     value.width = coord_t'(width);
     value.height = coord_t'(height);
     value.ndisp = (DispWidth + 1)'(ndisp);
-    value.search_offset = OffsetWidth'(offset);
+    value.search_offset = SearchOffsetWidth'(offset);
     value.uniqueness = 8'(ratio);
     value.margin_floor = MarginFloorWidth'(margin_floor);
     value.refine_enable = refine;
