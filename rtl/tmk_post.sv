@@ -66,6 +66,8 @@ module tmk_post
       .drop_i        (frame_abort_i),
       .width_i       (cfg_i.width),
       .height_i      (cfg_i.height),
+      .ndisp_i       (cfg_i.ndisp),
+      .offset_i      (cfg_i.search_offset),
       .lr_enable_i   (cfg_i.lr_enable),
       .lr_threshold_i(cfg_i.lr_threshold),
       .left_i        (left_i),
@@ -240,6 +242,12 @@ module tmk_post
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pixel_take && out_disp == DispInvalid |-> out_conf == '0)
   else $error("tmk_post: confidence of an invalid pixel");
+
+  // 8.4 codes up to 0x0FF0, or the invalid code
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pixel_take |-> out_disp == DispInvalid ||
+      out_disp <= OutDispWidth'(16 * (SearchRange - 1)))
+  else $error("tmk_post: disparity code out of range");
 `endif
 
 endmodule

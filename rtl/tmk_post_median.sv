@@ -388,6 +388,16 @@ module tmk_post_median
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_real |-> last_i == (x_i == width_i - 1'b1 && y_i == height_i - 1'b1))
   else $error("tmk_post_median: frame end flag out of place");
+
+  // Every tap is an 8.4 code up to 0x0FF0 or the invalid code, so the median is one too
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_real |-> disp_i == DispInvalid || disp_i <= value_t'(16 * (SearchRange - 1)))
+  else $error("tmk_post_median: disparity code out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage2_valid_q && stage2_q.disp != DispInvalid && enable_i |->
+      median <= value_t'(16 * (SearchRange - 1)) && tap2_valid_q != '0)
+  else $error("tmk_post_median: median outside the valid codes");
 `endif
 
 endmodule

@@ -66,6 +66,7 @@ module tb_post;
   int width;
   int height;
   int ndisp;
+  int offset;
   bit lr_enable;
   int threshold;
   bit median_enable;
@@ -111,6 +112,15 @@ module tb_post;
 
   int left_sent;
   int right_sent;
+
+  // Left results without a candidate that leave the check, read from the check itself
+  int released_at_once = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lr.advance && dut.u_lr.no_candidate)
+      released_at_once <= released_at_once + 1;
+  end
+
   bit driving = 1'b0;
   int in_percent;
 
@@ -122,11 +132,14 @@ module tb_post;
     return (a > b) ? a : b;
   endfunction
 
-  // Behavioural model of the output rule and the median
+  // Behavioural model of the output rule and the median. The window runs
+  // from the offset o to o + ndisp - 1, left pixels x < o have no candidate,
+  // and right pixels W - o to W - 1 come as invalid results with any value.
   task automatic build_frame();
     int d1[];
     int dr[];
     bit inv_right[];
+    int top;
     lefts.delete();
     rights.delete();
     d1 = new[width * height];
@@ -135,29 +148,37 @@ module tb_post;
     pre = new[width * height];
     expect_disp = new[width * height];
     expect_conf = new[width * height];
+    top = offset + ndisp - 1;
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
         int i;
         i = y * width + x;
-        dr[i] = $urandom_range(min2(ndisp - 1, width - 1 - x), 0);
-        inv_right[i] = $urandom_range(19, 0) == 0;
+        if (x <= width - 1 - offset) begin
+          dr[i] = $urandom_range(min2(top, width - 1 - x), offset);
+          inv_right[i] = $urandom_range(19, 0) == 0;
+        end else begin
+          dr[i] = $urandom_range(SearchRange - 1, 0);
+          inv_right[i] = 1'b1;
+        end
       end
     end
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
         int i;
-        int dmax;
         i = y * width + x;
-        dmax = min2(ndisp - 1, x);
-        // Mostly consistent with the right view, so the check passes and fails
-        if ($urandom_range(3, 0) != 0 && x > 0) begin
+        if (x < offset) begin
+          d1[i] = $urandom_range(SearchRange - 1, 0);
+        end else if ($urandom_range(3, 0) != 0) begin
+          // Mostly consistent with the right view, so the check passes and fails
           int want;
-          want = $urandom_range(dmax, 0);
+          int partner;
+          want = $urandom_range(min2(top, x), offset);
+          partner = x - want;
           d1[i] = want;
-          dr[(y*width)+x-want] = max2(
-              0, min2(min2(ndisp - 1, width - 1 - (x - want)), want + $urandom_range(4, 0) - 2));
+          dr[y*width+partner] =
+              max2(offset, min2(min2(top, width - 1 - partner), want + $urandom_range(4, 0) - 2));
         end else begin
-          d1[i] = $urandom_range(dmax, 0);
+          d1[i] = $urandom_range(min2(top, x), offset);
         end
       end
     end
@@ -166,30 +187,41 @@ module tb_post;
         tmk_left_res_t res;
         int i;
         int disp;
+        int dmax;
         bit invalid;
         int partner;
         i = y * width + x;
-        disp = 16 * d1[i];
-        if (d1[i] > 0) disp = disp + $urandom_range(16, 0) - 8;
         res = '0;
-        res.disp = OutDispWidth'(disp);
-        res.d1 = DispWidth'(d1[i]);
         res.conf = ConfWidth'($urandom_range(255, 0));
-        res.invalid = $urandom_range(9, 0) == 0;
+        if (x < offset) begin
+          // No candidate: the selection marks it invalid, mostly with confidence 0
+          disp = $urandom_range(65535, 0);
+          res.invalid = $urandom_range(7, 0) != 0;
+          if ($urandom_range(1, 0) == 0) res.conf = '0;
+          invalid = 1'b1;
+        end else begin
+          // Refinement moves the code only strictly inside the window
+          dmax = min2(top, x);
+          disp = 16 * d1[i];
+          if (d1[i] > offset && d1[i] < dmax) disp = disp + $urandom_range(16, 0) - 8;
+          res.invalid = $urandom_range(9, 0) == 0;
+          partner = y * width + x - d1[i];
+          invalid = res.invalid || inv_right[partner] ||
+              (lr_enable && (d1[i] - dr[partner] > threshold || dr[partner] - d1[i] > threshold));
+        end
+        res.disp = OutDispWidth'(disp);
+        res.d1 = FullDispWidth'(d1[i]);
         res.x = coord_t'(x);
         res.y = coord_t'(y);
         res.frame_last = (x == width - 1) && (y == height - 1);
         lefts.push_back(res);
-        partner = y * width + x - d1[i];
-        invalid = res.invalid || inv_right[partner] ||
-            (lr_enable && (d1[i] - dr[partner] > threshold || dr[partner] - d1[i] > threshold));
         pre[i] = invalid ? -1 : disp;
         expect_conf[i] = invalid ? 0 : int'(res.conf);
       end
       for (int xr = 0; xr < width; xr++) begin
         tmk_right_res_t res;
         res = '0;
-        res.disp = DispWidth'(dr[y*width+xr]);
+        res.disp = FullDispWidth'(dr[y*width+xr]);
         res.inv_right = inv_right[y*width+xr];
         res.x = coord_t'(xr);
         res.y = coord_t'(y);
@@ -383,15 +415,19 @@ module tb_post;
     value.conf_stride = conf_stride;
     value.lr_enable = lr_enable;
     value.lr_threshold = DispWidth'(threshold);
+    value.search_offset = OffsetWidth'(offset);
     value.median_enable = median_enable;
     value.refine_enable = 1'b1;
     return value;
   endfunction
 
-  task automatic setup(int w_px, int h_px, int d, bit lr, int thr, bit median, int ready, int inp);
-    width = w_px;
+  task automatic setup(int w_px, int h_px, int d, bit lr, int thr, bit median, int ready, int inp,
+                       int off = 0);
+    width  = w_px;
     height = h_px;
-    ndisp = d;
+    ndisp  = d;
+    offset = off;
+    if (off + d > SearchRange) $fatal(1, "tb_post: offset %0d with %0d levels", off, d);
     lr_enable = lr;
     threshold = thr;
     median_enable = median;
@@ -470,14 +506,16 @@ module tb_post;
   endtask
 
   task automatic run_frame(string name, int w_px, int h_px, int d, bit lr, int thr, bit median,
-                           int ready, int inp);
+                           int ready, int inp, int off = 0);
     longint start_cycle;
     int done_before;
     int aw_before;
-    setup(w_px, h_px, d, lr, thr, median, ready, inp);
-    b_error_at  = -1;
+    int at_once_before;
+    setup(w_px, h_px, d, lr, thr, median, ready, inp, off);
+    at_once_before = released_at_once;
+    b_error_at = -1;
     done_before = done_count;
-    aw_before   = aw_count;
+    aw_before = aw_count;
     start_frame();
     start_cycle = cycle;
     while (done_count == done_before) begin
@@ -507,15 +545,21 @@ module tb_post;
       $error("%s: %0d invalid pulses, expected %0d", name, invalid_count, expect_invalid);
       errors++;
     end
-    $display("%s: %0dx%0d, %0d bursts, %0d invalid, %0d cycles", name, w_px, h_px,
-             aw_count - aw_before, expect_invalid, cycle - start_cycle);
+    // Every left pixel x < o passes the check through the release at once
+    if (released_at_once - at_once_before != height * min2(off, w_px)) begin
+      $error("%s: %0d left results released at once, expected %0d", name,
+             released_at_once - at_once_before, height * min2(off, w_px));
+      errors++;
+    end
+    $display("%s: %0dx%0d, offset %0d, %0d levels, %0d bursts, %0d invalid, %0d cycles", name,
+             w_px, h_px, off, d, aw_count - aw_before, expect_invalid, cycle - start_cycle);
   endtask
 
   // Abort in mid-frame: every raised or issued burst completes, nothing new starts
-  task automatic run_abort(string name, int after);
+  task automatic run_abort(string name, int after, int off = 0);
     longint start_cycle;
     int done_before;
-    setup(160, 8, 64, 1'b1, 1, 1'b1, (after % 3 == 0) ? 60 : 8, 90);
+    setup(160, 8, 64, 1'b1, 1, 1'b1, (after % 3 == 0) ? 60 : 8, 90, off);
     b_error_at  = -1;
     done_before = done_count;
     start_frame();
@@ -589,8 +633,8 @@ module tb_post;
   endtask
 
   // Reset in mid-frame with bursts in flight, then a clean frame
-  task automatic run_reset(string name, int after);
-    setup(160, 16, 64, 1'b1, 1, 1'b1, 50, 90);
+  task automatic run_reset(string name, int after, int off = 0);
+    setup(160, 16, 64, 1'b1, 1, 1'b1, 50, 90, off);
     b_error_at = -1;
     start_frame();
     repeat (after) @(posedge clk);
@@ -678,6 +722,28 @@ module tb_post;
     for (int k = 0; k < 6; k++) run_abort($sformatf("abort_aw_after_wlast_%0d", k), 300 + 213 * k);
     aw_wait = 0;
     run_frame("aw_independent_again", 64, 16, 32, 1'b0, 0, 1'b1, 50, 80);
+
+    // Search offset: whole disparities o to o + ndisp - 1, up to 255
+    run_frame("offset_1", 160, 16, 128, 1'b1, 1, 1'b1, 80, 100, 1);
+    run_frame("offset_16_wide", 1280, 16, 128, 1'b1, 1, 1'b1, 90, 100, 16);
+    run_frame("offset_16_rows", 48, 96, 32, 1'b1, 2, 1'b1, 60, 80, 16);
+    run_frame("offset_128", 320, 16, 128, 1'b1, 1, 1'b1, 70, 90, 128);
+    run_frame("offset_128_median_off", 160, 16, 128, 1'b1, 3, 1'b0, 50, 60, 128);
+    run_frame("offset_160", 320, 16, 64, 1'b1, 1, 1'b1, 40, 70, 160);
+    run_frame("offset_240", 256, 16, 16, 1'b1, 0, 1'b1, 60, 90, 240);
+    run_frame("offset_240_wide", 1280, 8, 16, 1'b1, 2, 1'b1, 100, 100, 240);
+    run_frame("offset_239_lr_off", 400, 16, 16, 1'b0, 0, 1'b1, 30, 70, 239);
+    run_frame("offset_200_slow", 224, 24, 32, 1'b1, 1, 1'b1, 20, 50, 200);
+    // Frames whose every pixel has no candidate
+    run_frame("width_at_offset", 64, 16, 64, 1'b1, 1, 1'b1, 70, 90, 64);
+    run_frame("width_below_offset", 16, 48, 16, 1'b1, 1, 1'b1, 50, 100, 240);
+    run_frame("width_240_offset_240", 240, 16, 16, 1'b1, 1, 1'b0, 80, 90, 240);
+    run_frame("width_128_offset_200", 128, 24, 32, 1'b0, 0, 1'b1, 100, 100, 200);
+    for (int k = 0; k < 8; k++) run_abort($sformatf("abort_offset_96_%0d", k), 300 + 389 * k, 96);
+    for (int k = 0; k < 4; k++) run_abort($sformatf("abort_offset_160_%0d", k), 250 + 601 * k, 160);
+    run_reset("reset_offset_mid_frame", 1800, 64);
+    run_frame("after_offset_reset", 160, 16, 64, 1'b1, 1, 1'b1, 70, 90, 64);
+    run_frame("offset_0_again", 160, 16, 128, 1'b1, 1, 1'b1, 60, 80);
 
     if (errors != 0) begin
       $display("tb_post: FAIL, %0d errors", errors);
