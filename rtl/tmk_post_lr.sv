@@ -13,32 +13,32 @@ module tmk_post_lr
     parameter int unsigned HistoryDepth = 256,
     parameter int unsigned DelayDepth   = 256
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              flush_i,
-    input  logic                              drop_i,
-    input  coord_t                            width_i,
-    input  coord_t                            height_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   flush_i,
+    input  logic                                   drop_i,
+    input  coord_t                                 width_i,
+    input  coord_t                                 height_i,
     // The window size is read by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [     DispWidth:0] ndisp_i,
+    input  logic           [          DispWidth:0] ndisp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [ OffsetWidth-1:0] offset_i,
-    input  logic                              lr_enable_i,
-    input  logic           [   DispWidth-1:0] lr_threshold_i,
-    input  tmk_left_res_t                     left_i,
-    input  logic                              left_valid_i,
-    output logic                              left_ready_o,
-    input  tmk_right_res_t                    right_i,
-    input  logic                              right_valid_i,
-    output logic                              right_ready_o,
-    output logic           [OutDispWidth-1:0] disp_o,
-    output logic           [   ConfWidth-1:0] conf_o,
-    output coord_t                            x_o,
-    output coord_t                            y_o,
-    output logic                              last_o,
-    output logic                              valid_o,
-    input  logic                              ready_i
+    input  logic           [SearchOffsetWidth-1:0] offset_i,
+    input  logic                                   lr_enable_i,
+    input  logic           [        DispWidth-1:0] lr_threshold_i,
+    input  tmk_left_res_t                          left_i,
+    input  logic                                   left_valid_i,
+    output logic                                   left_ready_o,
+    input  tmk_right_res_t                         right_i,
+    input  logic                                   right_valid_i,
+    output logic                                   right_ready_o,
+    output logic           [     OutDispWidth-1:0] disp_o,
+    output logic           [        ConfWidth-1:0] conf_o,
+    output coord_t                                 x_o,
+    output coord_t                                 y_o,
+    output logic                                   last_o,
+    output logic                                   valid_o,
+    input  logic                                   ready_i
 );
 
   localparam int unsigned IndexWidth = $clog2(HistoryDepth);

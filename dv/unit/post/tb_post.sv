@@ -415,7 +415,7 @@ module tb_post;
     value.conf_stride = conf_stride;
     value.lr_enable = lr_enable;
     value.lr_threshold = DispWidth'(threshold);
-    value.search_offset = OffsetWidth'(offset);
+    value.search_offset = SearchOffsetWidth'(offset);
     value.median_enable = median_enable;
     value.refine_enable = 1'b1;
     return value;
