@@ -145,8 +145,9 @@ modules below. ``tmk_fifo``, ``tmk_credit_fifo`` and the RAM wrapper
        ``tmk_cwgt_vweight`` and the horizontal weight codes
        ``tmk_cwgt_hweight``
    * - ``tmk_vagg``
-     - the packet stage ``tmk_vagg_issue``, sixteen ``tmk_vagg_lane``, and
-       the output stage ``tmk_vagg_out`` with a ``tmk_credit_fifo``
+     - the packet stage ``tmk_vagg_issue``, the right-column delay
+       ``tmk_vagg_delay``, sixteen ``tmk_vagg_lane``, and the output stage
+       ``tmk_vagg_out`` with a ``tmk_credit_fifo``
    * - ``tmk_hagg``
      - the input register ``tmk_hagg_slot``, seventeen ``tmk_hagg_lane``
        (sixteen lanes and the total-weight lane), and the output stage
@@ -359,8 +360,9 @@ Groups
 ------
 
 At ``G = NDISP / 16`` groups per step, ``tmk_vagg`` emits for each step the
-groups ``g = 0`` to ``G-1`` in order, lane ``l`` holding disparity ``16g + l``,
-each with the step's side information. ``tmk_hagg`` keeps the vertical sums of
+groups ``g = 0`` to ``G-1`` in order, lane ``l`` holding window index
+``k = 16g + l``, which is disparity ``o + k`` (see `Search offset`_), each with
+the step's side information. ``tmk_hagg`` keeps the vertical sums of
 the last 31 steps and for each step with ``out_valid`` emits ``G`` horizontal
 groups of output ``(out_x, out_y)``. Window column ``i`` is the step
 ``30 - i`` steps back, which is column ``out_x - 15 + i`` of the same row
@@ -374,10 +376,12 @@ lanes.
 
 ``tmk_vagg`` itself only wires its parts. ``tmk_vagg_issue`` holds the packet
 register and issues the groups. The right codes of a packet go straight to the
-lanes, and ``tmk_vagg_issue`` raises the window write of lane ``xc mod 16``.
+lanes through the right-column delay, and ``tmk_vagg_issue`` raises the
+window write of lane ``xr mod 16`` for the delayed column ``xr = xc - o`` (see
+`Right-column delay`_).
 Its stage registers carry each group's order fields and the column weight
 ``Sv`` beside the four lane stages. ``tmk_vagg_out`` rotates the sixteen lane
-sums back to disparity order and keeps the output FIFO, whose free entries are
+sums back to window order and keeps the output FIFO, whose free entries are
 the credits that ``tmk_vagg_issue`` issues against. The lane depth is
 ``VaggStages`` in ``tmk_pkg``, so both parts can be laid out as tops at the
 shipping configuration.
@@ -407,16 +411,17 @@ Results
 -------
 
 ``tmk_sel`` emits one left result per output pixel in raster order. The result
-carries the 7.4 disparity before the left-right check and median, the integer
-winner ``d1``, the confidence and ``invalid`` (uniqueness or margin failed, or
-``inv_left``). It emits the final right disparities ``dR(xr, y)`` in raster
-order of ``xr``, each with the right pixel's ``inv_right``. Right pixel ``xr``
-is final once left pixel ``min(xr + D - 1, W - 1)`` of its row has been
-evaluated.
+carries the 8.4 disparity before the left-right check and median, the whole
+winner ``d1`` (offset included, 8 bits), the confidence and ``invalid`` (no
+candidate, uniqueness or margin failed, or ``inv_left``). It emits ``W`` right
+results a row in raster order of ``xr``, each with the right pixel's
+``inv_right`` and its whole disparity ``dR(xr, y)``. Right pixel ``xr`` is final
+once left pixel ``min(xr + o + D - 1, W - 1)`` of its row has been evaluated,
+and right pixels ``W - o`` to ``W - 1`` come as invalid results at the row end.
 
-``tmk_post`` delays each left result until the right result of its own column
-is final, applies the checks of the output rule, runs the median and writes
-both planes.
+``tmk_post`` delays each left result until right pixel ``x - o`` of its row is
+final, or not at all when ``x < o``, applies the checks of the output rule,
+runs the median and writes both planes.
 
 Each output pixel enters the packers of both planes (``tmk_post_plane``) in
 the same cycle. A packer cuts its plane into bursts of up to 16 beats that end
@@ -722,6 +727,225 @@ compares ``S`` itself, as the specification requires. The margin test
 ``512 (C2 - C1) < f Wt`` becomes ``C2 - C1 < f``, a floor in units of ``S``.
 The winner, the second cost, refinement and confidence work on ``S`` as on
 ``H``. ``S`` is at most 604, far inside the widths of ``H`` and ``Hn``.
+
+Search offset
+=============
+
+The search offset ``o`` (``SEARCH_OFFSET.OFFSET``, shadowed like every other
+configuration register) moves the window of levels that the block evaluates.
+The candidates of a pixel are ``d = o + k`` for the window index ``k`` from 0
+to ``D - 1``, and configuration check 12 keeps the top disparity
+``o + D - 1`` at or below 255. At ``o = 0`` every output is the one that the
+block gave without the offset. The rate does not change either, because a
+pixel still takes ``G`` groups whatever ``o`` is.
+
+Where the offset acts
+---------------------
+
+Most of the engine never sees ``o``. From ``tmk_vagg`` on, every stream
+carries window indices. Group ``g`` carries ``k = 16g`` to ``16g + 15``, and
+the horizontal pass, the SGM paths, the minimum trees, the uniqueness and
+margin tests, refinement and confidence run over ``k`` exactly as they ran over
+``d`` before. The ends of the window, ``k = 0`` and ``k = D - 1``, are the
+disparities ``o`` and ``o + D - 1``, so the SGM paths leave out the neighbour
+terms there and refinement stays integer there without any change. Only the
+units that place a right pixel or form a whole disparity take ``o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - What the offset changes
+   * - ``tmk_regs``
+     - ``SEARCH_OFFSET`` at 0x094 goes into the shadow as
+       ``cfg.search_offset``. Check 12 adds the programmed ``OFFSET`` and
+       ``NDISP`` fields and fails above 256. ``ID`` reads 0x544D4B12
+   * - ``tmk_cwgt``
+     - The right invalid flag of output ``x`` is taken from column ``x - o``
+       through a delay of ``o`` output steps (see `Right flag delay`_)
+   * - ``tmk_vagg``
+     - The right codes wait ``o`` column steps in ``tmk_vagg_delay`` before
+       they enter the right window, and the lane and the rotation follow
+       ``xc - o`` (see `Right-column delay`_)
+   * - ``tmk_hagg``, ``tmk_sgm``
+     - Nothing
+   * - ``tmk_sel``
+     - Candidates need ``x - o - k >= 0``. The offset is added to the winner
+       and to each right disparity, and right pixels ``W - o`` to ``W - 1``
+       leave as invalid right results (see `Selection at an offset`_)
+   * - ``tmk_post``
+     - A left result waits for right pixel ``x - o``, or leaves at once for
+       ``x < o``, and the check compares 8-bit whole disparities (see
+       `Release of left results`_)
+
+Right-column delay
+------------------
+
+The vertical pass of column step ``xc`` needs the right columns
+``xc - o - 127`` to ``xc - o``, while the aggregation ring reads column
+``xc``. The right codes of each step (31 rows of 24 bits, 744 bits) therefore
+wait ``o`` column steps in ``tmk_vagg_delay``, in front of the right window of
+``tmk_vagg``. The window keeps its 128 columns and its split by lane, and
+``tmk_lbuf`` with its proved rings does not change. A second read of the
+aggregation ring at ``xc - o`` would have saved the 190.5 kbit of the delay,
+but it needs three ring slots a pixel (a pixel period of 3 at 16 and 32
+levels), a lagging reader in the ring's flow control, new ring proofs and a new
+floorplan of ``tmk_lbuf``.
+
+The delay is a ring of 256 entries in one ``tmk_ram_sp``, which the RAM wrapper
+puts on three 256x256 macros. It counts the column steps from the frame start
+(phantom steps included) and keeps the codes of step ``s`` in entry
+``s mod 256``. The codes of step ``s`` are written in the cycle that
+``tmk_vagg_issue`` takes the step. The read for step ``s``, of entry
+``(s - o) mod 256``, is made in the first cycle after step ``s - 1`` was taken
+in which the RAM is free, and ``tmk_vagg_issue`` takes step ``s`` only once
+that read has returned. Every read therefore comes after the write of the step
+before and before the write of its own step, so even at ``o = 1`` the read
+finds the codes written one step earlier, and no read ever meets the entry that
+its own step writes. At ``o = 0`` the RAM stays idle and the codes go straight
+to the window as they always did. A read and a write a step fit the pixel
+period of two cycles at 16 levels, and at 128 levels the read hides in the
+eight cycles of a step, so the delay costs no rate.
+
+The ring has 256 entries, although the window spans only 128 columns, so that
+every legal ``o`` reads an entry of its own. With 128 entries, ``o = 160`` at
+64 levels (legal, because 160 + 64 <= 256) would read entry
+``(s - 160) mod 128 = (s - 32) mod 128``, column ``xc - 32``, and every cost of
+the frame would be taken against the wrong column. At ``o = 128`` the read would
+meet the entry being written, and the order that ``o = 0`` would need (write
+first) would return column ``xc`` as ``xc - 128`` and shift the whole frame by
+128 levels.
+
+``tmk_vagg_issue`` forms the delayed column ``xr = xc - o`` of each step as a
+signed number. A step with ``xr >= 0`` writes its delayed codes into lane
+``xr mod 16``, over column ``xr - 128``, and a step with ``xr`` negative writes
+no lane, because its delayed codes belong to the row before or to an earlier
+frame. In group ``g`` lane ``b`` evaluates window index
+``k = 16g + ((xr - b) mod 16)`` against right column ``xr - k``, and
+``tmk_vagg_out`` rotates the sums back to window order by ``xr mod 16``. At
+``o = 0`` these are the lane and rotation of `Groups`_. Where ``xr - k`` is
+negative the lane takes the cost ``N`` of the specification, by position
+alone. A lane also drops every column of the row before when column 0 of a row
+arrives, as it did before the offset, so no entry needs clearing between rows
+or frames.
+
+Right flag delay
+----------------
+
+``tmk_sel`` attaches the right invalid flag ``IR`` that arrives with output
+pixel ``x`` to the right pixel that enters its ring with that pixel, and with
+the offset that right pixel is ``x - o``. ``tmk_cwgt_hweight`` therefore keeps
+the flags of the last 256 output pixels in 256 flops, indexed by an 8-bit count
+of output pixels from the frame start (the centre entries of its window).
+Output ``x`` writes its own column's flag at the count and reads the flag
+``o`` outputs back, which belongs to column ``x - o`` of the same row when
+``x >= o``. An output with ``x < o`` has no partner and carries no flag, so an
+entry left from the row before or from an earlier frame is never read. At
+``o = 0`` the flag goes straight through, because the entry to read is the one
+being written. The count advances only on output pixels, so the phantom steps
+need no special case, and 256 entries give every legal ``o`` an entry of its
+own, as in the column delay.
+
+Assertions at the end of ``tmk_cwgt_hweight`` check that the count equals the
+raster position of the centre pixel, that every flag read at ``o > 0`` was
+written by pixel ``(x - o, y)`` of the current frame (a shadow of each entry
+records its writer), that the flag goes through unchanged at ``o = 0``, and
+that an output without a partner carries no flag.
+
+Selection at an offset
+----------------------
+
+``tmk_sel_head`` forms the reach ``x - o`` of each group as it enters the input
+register, with a flag for ``x < o``. Lane ``k`` is a candidate when ``k < D``
+and ``k <= x - o``, so a pixel with ``x < o`` has none and all its keys are
+masked. The tree, the merge over the groups and the second cost work on window
+indices. ``tmk_sel_finish`` adds ``o`` to the winning index in its stage 2,
+which gives the whole winner ``d1``, and forms the disparity code from it.
+Refinement needs a winning index above 0 and below
+``kmax = min(x - o, D - 1)``, so it stays integer at both ends of the window. A pixel without a candidate leaves
+invalid at disparity ``o`` with confidence 0.
+
+In the right view, position ``k`` of the ring holds right pixel ``x - o - k``
+while left pixel ``x`` is evaluated, and lane ``k`` lowers position ``k`` with
+a strict less-than, as before. The ring shifts at every left pixel, also for
+``x < o``, but a position that holds a negative right pixel is never a
+candidate and never leaves as a result. Once ``x >= o + D - 1`` the entry at
+position ``D - 1`` is final after each pixel and leaves as right pixel
+``x - o - D + 1``. At a row end the ring goes into the drain buffer
+(127 entries), which empties the remaining right pixels up to ``W - o - 1`` in
+raster order and then emits right pixels ``W - o`` to ``W - 1`` as invalid
+results (``inv_right`` set, disparity ``o``). Every row therefore gives exactly
+``W`` right results in raster order, which ``tmk_post`` pairs by position, and
+a row with ``W <= o`` gives ``W`` invalid ones. The offset is added to each
+right disparity on the way into the output FIFO.
+
+Assertions at the end of ``tmk_sel_head``, ``tmk_sel_finish`` and
+``tmk_sel_ring`` check that a pixel has a candidate exactly when ``x >= o``,
+that every winner, code and right disparity lies in the window, that a pixel
+without a candidate is neither refined nor given a confidence, and that every
+row gives ``W`` right results in raster order, invalid exactly from ``W - o``
+on.
+
+Release of left results
+-----------------------
+
+``tmk_post_lr`` keeps its history of 256 right results indexed by raster
+position. A right result of pixels ``W - o`` to ``W - 1`` is counted but not
+stored and never held back, because no left pixel reads it. A left result with
+``x < o`` leaves the check at once, invalid. A left result with ``x >= o``
+waits until right pixel ``x - o`` of its row has arrived. That right pixel is
+final once left pixel ``x + D - 1`` has been evaluated, or at the row end, so a
+left result waits ``D - 1`` pixels as it did at ``o = 0``, and the history
+keeps its depth. A right result is taken only while it lies at most 128
+positions past right pixel ``x - o`` of the next left result, and a left result
+reads at most ``D - 1`` positions before that pixel, so no entry is overwritten
+while a waiting left result can still read it. The check compares
+``|d1 - dR|`` in whole 8-bit disparities with ``THRESHOLD``. A frame with
+``W <= o`` releases every left result at once and still writes every pixel.
+
+Assertions at the end of ``tmk_post_lr`` check the release rule in both
+directions, the lead of the right results, that no stored entry is replaced
+while it is needed, and that every winner and right disparity lies in the
+window.
+
+Disparity format
+----------------
+
+The disparity plane keeps 16 bits with 4 fraction bits and 0xFFFF for invalid,
+and its integer part grows from 7 to 8 bits (8.4). A code is
+``16 d1 + delta``, at most ``16 x 255`` = 0x0FF0, because a winner at the top
+of the window is never refined. A disparity below 128 has the same code as in
+the 7.4 format. Inside the block ``d1`` of the left results and the right
+disparities carry the whole disparity in ``FullDispWidth`` (8) bits, while
+window indices keep ``DispWidth`` (7) bits. The median sorts 16-bit codes as
+before, and assertions in ``tmk_post`` and ``tmk_post_median`` check that
+every code is 0xFFFF or at most 0x0FF0.
+
+Example
+-------
+
+Take a 320-pixel row at 64 levels (``G = 4``) and ``o = 32``. Pixels 0 to 31
+have no candidate, pixel 40 has the candidates 32 to 40 (``k`` from 0 to 8),
+and every pixel from 95 on has all 64, 32 to 95.
+
+Left pixel 100 is formed at column step 115. At that step the vertical pass of
+column 115 takes right columns ``83 - k``, and right column 83 is the one that
+the aggregation ring read at step 83 and that left the delay at step 115. It
+enters lane ``83 mod 16 = 3``, and the sums are rotated back by 3. Say the
+winner is ``k = 60``, so ``d1 = 92`` and the matched right pixel is 8. With a
+refinement of -3/16 the code is ``16 x 92 - 3 = 1469`` (0x05BD).
+
+The flag ``IR`` of right pixel 8 left the flag delay with output 40, 32 outputs
+later, and entered ring position 0 with left pixel 40. It reaches position 63
+with left pixel 103 and leaves final then. ``tmk_post`` holds left pixel 100
+until right pixel 68 is final, after left pixel 163, and then reads right pixel
+8, 60 positions back in the history. If right columns 0 to 19 lie outside the
+source under the invalid outside policy, the flag of right pixel 8 is set and
+left pixel 100 is invalid, as the output rule requires.
+
+Right pixels 0 to 224 leave final one per left pixel from left pixel 95 on. At
+the row end the drain empties right pixels 225 to 287 (ring positions 62 to 0)
+and then sends right pixels 288 to 319 as invalid results, 320 in all.
 
 Known limits
 ============

@@ -661,3 +661,103 @@ as stated.
        macros of 256x256 and 5 of 256x32). Its flops are about 9.5 kbit in
        the three upper paths alone, against the 5 kbit of the budget, a miss
        that the README lists.
+
+Search offset
+=============
+
+The plan for the search offset was reviewed in the same way before its RTL was
+written. The reader had the requirements, the plan with its section on the
+search offset and, for facts about the block as built, the specification and
+the RTL of ``tmk_vagg``, ``tmk_sel``, ``tmk_post`` and ``tmk_regs``. The lane,
+slot and rotation formulas of the shifted right window held, as did the
+masking of delayed columns from an earlier row or frame, the stages that work
+on window indices, the 8.4 code and the depths of ``tmk_post`` for
+``x >= o``. The four faults below were found, and the plan was fixed as stated.
+Where a row says planned, the test or proof is not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - Invalid outside policy with right columns 0 to 19 outside the source,
+       at ``o = 32``. Left pixel 100 wins ``d = 92``, so its partner is right
+       pixel 8, whose flag is set. But ``IR`` reaches ``tmk_sel`` as side
+       information of output pixel ``x`` and was attached to right pixel
+       ``x``, while the pixel entering the ring is ``x - o``. The flags land
+       32 pixels too far right and the output differs from the model. The
+       plan had put the flags into the delay of ``tmk_vagg``, which never reads
+       them.
+     - high
+     - ``IR`` passes through its own delay of ``o`` output steps in
+       ``tmk_cwgt_hweight``, so output ``x`` carries ``IR(x - o)``, and no
+       flag for ``x < o``. The ``tmk_vagg`` delay holds census codes only.
+     - ``unit-lbuf`` frames ``offset_1`` to ``offset_max_width``, whose
+       expected packets carry the flag of column ``x - o``, and the assertions
+       of the flag delay at the end of ``tmk_cwgt_hweight``. Top-level rows
+       with the invalid outside policy, a band of right columns outside the
+       source at several offsets and the left-right check on are planned.
+   * - 19
+     - ``W = 64`` at ``o = 64``: no right pixel ever enters the ring,
+       ``tmk_post`` releases nothing, and the frame never ends. ``W = 1280``
+       at ``o = 16``: the right stream is 16 results short in every row, the
+       pairing by position in ``tmk_post`` drifts by 16 a row, and its delay
+       fills near row 8 and stalls the engine.
+     - high
+     - ``tmk_sel`` emits right pixels ``W - o`` to ``W - 1`` as invalid
+       results at the end of their row, so every row has ``W`` right results,
+       and no ring entry of a negative right pixel is ever emitted.
+       ``tmk_post`` releases left pixel ``x`` once right pixel ``x - o`` is
+       final, and at once for ``x < o``.
+     - ``unit-sel`` frames ``width_is_offset``, ``width_below_offset``,
+       ``width_16_offset_240`` and ``width_one_past_offset`` with the
+       testbench's count of unreached right results a row, and ``unit-post``
+       frames ``offset_16_wide`` (1280 by 16 at ``o = 16``),
+       ``offset_16_rows`` (48 by 96), and ``width_at_offset``,
+       ``width_below_offset``, ``width_240_offset_240`` and
+       ``width_128_offset_200``, where no pixel has a candidate. ``unit-agg``
+       frames ``offset_width_equal`` and ``offset_width_below``. The
+       assertions at the end of ``tmk_sel_ring`` and ``tmk_post_lr``.
+       Top-level rows with ``W <= o``, with ``o = 16`` over many rows and with
+       no candidate in the whole frame are planned.
+   * - 20
+     - 64 levels at ``o = 160`` pass the check ``o + NDISP <= 256``, but a
+       delay of 128 entries reads ``(s - 160) mod 128 = (s - 32) mod 128``,
+       so every cost of the frame is taken against the wrong column.
+     - high
+     - The delay has 256 entries, on three 256x256 macros, and ``o`` runs to
+       ``256 - NDISP``.
+     - ``unit-agg`` frames ``offset240_16`` and ``offset160_64`` and the
+       ``offset_random*`` frames, with the assertion of ``tmk_vagg_delay``
+       that step ``s`` gets the codes of step ``s - o``. The flag delay of
+       ``tmk_cwgt_hweight`` also has 256 entries and runs in ``unit-lbuf`` at
+       ``offset_160`` (64 levels) and ``offset_240`` (16 levels).
+       ``unit-regs`` checks 12 on both sides of its limit at 16, 64 and 128
+       levels. Top-level rows at ``o = 240`` with 16 levels and at
+       ``o = 160`` with 64 levels are planned.
+   * - 21
+     - A delay of 128 entries at ``o = 128`` reads and writes the same entry
+       in one period. Written first, as ``o = 0`` would need, the entry
+       returns column ``xc`` in place of ``xc - 128``, and the whole frame
+       comes out 128 levels off.
+     - medium
+     - With 256 entries no legal ``o > 0`` reaches the entry being written.
+       ``o = 0`` bypasses the delay, and otherwise the read of a period comes
+       before its write.
+     - ``unit-agg`` frames at ``o`` = 0, 1, 2, 15, 16, 17, 127 and 128 at
+       128 and 16 levels (``offset0_g8`` to ``offset128_g1``), at full rate
+       (``offset_full_rate``, ``offset_full_rate_top``,
+       ``offset_full_rate_16``), and after a restart and an abort, with the
+       assertions of ``tmk_vagg_delay`` that a read never returns the entry of
+       its own step, that step ``s`` gets the codes of step ``s - o``, and
+       that the codes go through unchanged at ``o = 0``. The flag delay keeps
+       the same rule and runs in ``unit-lbuf`` at ``offset_1``, ``offset_2``,
+       ``offset_0_after``, ``offset_127``, ``offset_128`` and ``offset_240``,
+       with an assertion that the flag goes through unchanged at ``o = 0``.
+       The proof of the delay order in ``formal/vagg`` and top-level rows at
+       ``o`` = 0, 1, 2, 127, 128 and 240 are planned.
