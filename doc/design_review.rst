@@ -759,5 +759,7 @@ Where a row says planned, the test or proof is not yet written.
        the same rule and runs in ``unit-lbuf`` at ``offset_1``, ``offset_2``,
        ``offset_0_after``, ``offset_127``, ``offset_128`` and ``offset_240``,
        with an assertion that the flag goes through unchanged at ``o = 0``.
-       The proof of the delay order in ``formal/vagg`` and top-level rows at
-       ``o`` = 0, 1, 2, 127, 128 and 240 are planned.
+       ``formal-vagg-prove`` proves the delay at 8 entries for every offset
+       from 0 to 7, half the depth included, and ``formal-vagg-sim`` runs the
+       same checks at the shipping 256 entries. Top-level rows at ``o`` = 0,
+       1, 2, 127, 128 and 240 are planned.

@@ -115,8 +115,9 @@ runs alone.
        4,096 bits
    * - ``make formal``
      - The SymbiYosys proofs of the read tracker (``formal/rd``), of the
-       line-buffer ring (``formal/lbuf``) and of the access order of the SGM
-       path memories (``formal/sgm``), each with a Verilator run of the
+       line-buffer ring (``formal/lbuf``), of the access order of the SGM
+       path memories (``formal/sgm``) and of the right-column delay
+       (``formal/vagg``), each with a Verilator run of the
        same checks as concurrent assertions, the equivalence proofs of the
        mutants that survive their tests and of the frame-end fault of `Frame
        end after both planes`_ (``formal/equiv``). Every proof is
@@ -2319,6 +2320,279 @@ disparities beyond ``x``, both sides of the ratio limit at ratios 1, 3, 16 and
 settings, and an abort and a reset in SGM mode followed by clean frames of both
 modes. A run fails when one of its 23 SGM cover points is never hit.
 
+Search offset
+=============
+
+The search offset ``o`` moves the window of ``D`` levels to ``o`` to
+``o + D - 1`` (design document, section "Search offset"). Its faults, if any,
+sit where a right pixel is placed: in the right-column delay of ``tmk_vagg``,
+in the right flag delay of ``tmk_cwgt``, at the pixels with ``x < o`` that
+have no candidate, at the right pixels ``W - o`` to ``W - 1`` that no left
+pixel reaches, and in the release rule of ``tmk_post``. The reference model
+takes the offset, so the top-level tests compare every pixel with it as at
+``o = 0``, and each changed unit runs frames at offsets in its own testbench.
+
+Top-level tests
+---------------
+
+No row of ``dv/tests/list`` sets ``SEARCH_OFFSET`` yet. The rows below are
+planned, and the design review names them as the cover of its rows 18 to 21.
+Each is compared with the model on every pixel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned rows
+     - What they check
+   * - ``o`` = 0, 1, 2, 127, 128, and 240 at 16 levels
+     - The bypass at ``o = 0``, a read of the delay that needs the write of
+       the step before, and the largest offsets (review rows 20 and 21)
+   * - ``o = 160`` at 64 levels
+     - An offset above 128 below the top of the range (review row 20)
+   * - The invalid outside policy with a band of right columns outside the
+       source, at several offsets, with the left-right check on
+     - ``IR(x - d1)`` on the right pixel that the winner matches (review row
+       18)
+   * - ``W <= o``, ``o = 16`` over many rows of 1280 columns, and a frame in
+       which no pixel has a candidate
+     - ``W`` right results a row and the release rule, so that the frame ends
+       and every pixel is written once (review row 19)
+   * - Back-to-back frames that change ``SEARCH_OFFSET`` while the next START
+       is pending
+     - The running frame keeps its offset and the pending one launches with
+       the new one (specification, section "Where requests meet")
+   * - SGM mode at an offset
+     - Path costs over the window, whose ends are ``o`` and ``o + D - 1``
+   * - The two throughput strips of `Targets`_ at ``o = 128``
+     - The limits of 8.5 and 10 cycles per pixel, which the specification
+       keeps at every offset
+   * - The accuracy scene set with a disparity base of 128 at ``o = 128``
+     - The block's bad rate and invalid share beside those of the models (see
+       below)
+
+The shift relation of the model below holds for ASW mode only on pixels far
+enough from the left edge, and in SGM mode on no pixel of a general scene, so
+the rows compare with the model at their own offset and never with a run at
+``o = 0``.
+
+Reference model
+---------------
+
+``make model-test`` runs the model's tests of the offset. They check the
+register and check 12 on both sides of its limit, that a rejected offset reads
+no memory, random frames at random offsets (some past the frame width) against
+a direct reading of the specification in both modes, pixels with ``x < o``,
+frames with ``W <= o``, the right pixels ``W - o`` to ``W - 1``, refinement at
+both window ends and at ``o + D = 256`` (code 0x0FF0), ``IR(x - d1)`` with a
+band of right pixels outside the source, and the uniform gray frame at an
+offset.
+
+They also check a shift relation between two runs. Run A is a pair at
+``o = 0``, and run B the same pair with the right view ``s`` columns further
+on (right column ``j`` of B shows column ``j + s`` of A) at ``o = s``, for
+``s`` = 1, 16, 17, 64 and 128. Where both runs read the same pixels, B must
+give the winner, refined value, pre-median and output of A plus ``s`` (plus
+``16 s`` in the plane), the same costs, flags, validity and confidence, and a
+partner right disparity ``s`` larger. With ``rc`` the largest ``|DX|`` of the
+census pattern, that holds for ``s + D + 14 + rc <= x <= W - 16 - rc``, with
+one column more on each side for the median. One scene per shift (slanted,
+mixed, steps and periodic, 256 by 32 at 32 levels) runs in ASW mode at the
+reset configuration with confidence gain 1. In SGM mode path 0 starts at
+column 0, where a cost is ``N`` in B and a real cost in A, so no pixel of a
+general scene qualifies. The path test therefore builds frames whose costs on
+the first ``s + D - 1`` columns are ``N`` in both runs, and compares every
+pixel from ``x = s + D - 1`` on (one more for the median) in both modes.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Frames at an offset
+     - What they check
+   * - ``unit-regs``
+     - Reset value, field mask, shadow copy under a pending START, the
+       configuration cases of check 12 and a reset in mid-frame
+     - ``SEARCH_OFFSET`` reads 0 after reset and takes bits 7:0, the running
+       frame keeps its offset, and check 12 passes at 128 + 128, 240 + 16 and
+       160 + 64 and fails at 129 + 128, 241 + 16, 255 + 16 and 193 + 64, alone
+       and beside other checks. ``header_check.cpp`` checks the new fields of
+       ``sw/tmk_regs.h``
+   * - ``unit-lbuf``
+     - ``offset_1``, ``offset_2``, ``offset_0_after``, ``offset_17``,
+       ``offset_15``, ``offset_127``, ``offset_128``, ``offset_160``,
+       ``offset_240``, ``offset_no_partner``, ``offset_at_width``,
+       ``offset_full_rate``, ``offset_max_width``, ``offset_abort`` and
+       ``offset_reset`` with the frames after them, ``ends_offset_37``, and
+       the stopped frames and their successors at offsets from 0 to past the
+       frame width
+     - Every packet's ``inv_right`` is the flag of column ``x - o``, and 0
+       for ``x < o``, with one right pixel in ten flagged. The assertions of
+       the flag delay run in every frame
+   * - ``unit-agg``
+     - ``offset_full_rate``, ``offset_full_rate_top``,
+       ``offset_full_rate_16``, ``offset0_g8`` to ``offset128_g1`` (``o`` =
+       0, 1, 2, 15, 16, 17, 127 and 128 at 128 and 16 levels with output
+       stalls), ``offset240_16``, ``offset160_64``, ``offset_width_equal``,
+       ``offset_width_below``, a restart and an abort at an offset with the
+       frames after them, ``sgm_offset``, ``sgm_offset_top`` and eight
+       ``offset_random*`` frames
+     - Every vertical and horizontal sum against the cost formula with right
+       column ``x - o - k``. At full rate a frame may take one cycle a group
+       at 128 levels and two at 16 levels, where the delay takes a read and a
+       write a step. The assertions of ``tmk_vagg_delay`` run in every frame
+   * - ``unit-sel``
+     - ``offset_1``, ``offset_2``, ``offset_16_full_rate``, ``offset_17``,
+       ``offset_127_full_rate``, ``offset_128_full_rate``,
+       ``offset_128_stalls``, ``offset_240_d16``, ``offset_240_d16_fast``,
+       ``offset_160_d64``, ``offset_100_d96_bursty``, ``offset_refine_off``,
+       ``offset_40_short_row``, ``width_is_offset``, ``width_below_offset``,
+       ``width_16_offset_240``, ``width_one_past_offset``, and an abort at
+       ``o = 90`` while the unreached right pixels drain, with the frame after
+       it
+     - Left and right results against the testbench's own model of the rules
+       in whole disparities. Every winner and code lies in the window, a
+       pixel with ``x < o`` is invalid with confidence 0, the right results
+       come in raster order with ``min(o, W)`` invalid ones at the end of each
+       row, and the three full-rate frames (``o`` = 16, 127 and 128) must
+       take a group in every cycle at 128 levels.
+       The SGM frames, whose sums come from the model through DPI, run at
+       ``o = 0`` only
+   * - ``unit-post``
+     - ``offset_1``, ``offset_16_wide`` (1280 by 16), ``offset_16_rows``
+       (48 by 96), ``offset_128``, ``offset_128_median_off``, ``offset_160``,
+       ``offset_240``, ``offset_240_wide``, ``offset_239_lr_off``,
+       ``offset_200_slow``, ``width_at_offset``, ``width_below_offset``,
+       ``width_240_offset_240``, ``width_128_offset_200``, aborts at ``o`` =
+       96 and 160, a reset at ``o = 64`` and the frames after them
+     - Both planes against the testbench's model of the output rule and the
+       median, with whole disparities up to 255 and the right results of
+       pixels ``W - o`` to ``W - 1`` invalid with any value. The number of
+       left results released at once must be ``H min(o, W)``
+
+``tb_sel`` has seven cover points of the offset: a pixel without a candidate,
+a winner at ``o`` and one at ``o + D - 1`` at a nonzero offset, a pixel whose
+window reaches left of column 0, a refined pixel at an offset, an unreached
+right pixel, and a row without a reached right pixel. A run fails when one of
+them is never hit, as for its other cover points.
+
+Proof of the right-column delay
+-------------------------------
+
+``make formal`` includes ``formal/vagg``. Its harness drives
+``tmk_vagg_delay`` at 8 entries of 4 bits with any sequence of resets,
+flushes, offsets from 0 to 7, codes and input gaps, the offset held within a
+frame. It watches one step, picked freely, and requires that the step ``o``
+steps later gets its codes, that the codes go through unchanged at ``o = 0``,
+and that ``ready`` is never low two cycles in a row outside a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - What it runs
+   * - ``formal-vagg-prove``
+     - abc pdr
+     - The properties above, unbounded
+   * - ``formal-vagg-cover``
+     - smtbmc boolector, depth 24
+     - A watched step read back at ``o = 1`` and at ``o = 7``
+   * - ``formal-vagg-sim``
+     - Verilator
+     - The same checks as concurrent assertions, with the assertions of
+       ``tmk_vagg_delay``, for 200,000 random cycles at 8 entries of 4 bits
+       and 50,000 at the shipping 256 entries of 744 bits
+
+The proof covers the order of reads and writes in the RAM for every offset of
+its size. The lane write, the masking by position and the rotation of
+``tmk_vagg`` are checked in ``unit-agg`` only. Times of the three targets are
+not yet recorded here.
+
+Throughput and accuracy at an offset
+------------------------------------
+
+The specification keeps both throughput limits at every search offset, so the
+two strips of `Targets`_ are to run at ``o = 128`` as well. They are planned
+rows and have not been run, so no figure is given.
+
+The accuracy limits of the specification hold at ``o = 0``. At ``o = 128`` the
+accuracy scenes are rendered with every disparity 128 levels larger
+(``accuracy_scenes(128)``, a disparity base of 128 in the renderer) and run
+with every other register at its reset value. The figures are reported beside
+the 6% limit and beside the double model at the same offset, and a miss fails
+nothing. ``make model-accuracy-offset`` runs both models and fails only when
+the frames are not the shifted scene set at that offset. It is not part of
+``make ci``.
+
+.. list-table:: Accuracy scene set with a disparity base of 128 at ``o = 128``, percent of the non-occluded pixels (``make model-accuracy-offset``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - Scene
+     - Fixed-point bad
+     - Fixed-point invalid
+     - Fixed-point strict
+     - Double bad
+     - Double invalid
+     - Double strict
+   * - slanted
+     - 0.55
+     - 2.64
+     - 3.19
+     - 0.60
+     - 2.55
+     - 3.15
+   * - steps
+     - 0.56
+     - 1.80
+     - 2.37
+     - 0.62
+     - 1.76
+     - 2.38
+   * - periodic
+     - 10.43
+     - 74.44
+     - 84.87
+     - 9.92
+     - 75.93
+     - 85.85
+   * - flat
+     - 7.03
+     - 20.72
+     - 27.75
+     - 7.00
+     - 20.56
+     - 27.56
+   * - pooled
+     - 4.64
+     - 24.89
+     - 29.54
+     - 4.53
+     - 25.19
+     - 29.73
+
+The fixed-point model's pooled bad rate of 4.64% lies below the 6% of
+``o = 0``, 0.11 points above the double model, and its invalid share 0.30
+points below the double model's. The shifted set counts fewer pixels
+(156,298 non-occluded against 275,217 at ``o = 0``), because every pixel whose
+match falls left of column 0 is occluded and none left of column 128 counts,
+so the two sets are not the same pixels. The block's own figures at
+``o = 128`` need the planned harness row and have not been run.
+
+Cover points of the offset
+--------------------------
+
+No bin of ``dv/harness/tmk_tb_cover.sv`` reads the offset yet. Bins are
+planned for a correct frame at ``o = 0``, at an offset from 1 to 127 and at
+128 or above, for a pixel without a candidate, a winner at each end of the
+window at a nonzero offset, a right pixel that no left pixel reaches, a frame
+with ``W <= o``, and a right flag set on a matched right pixel at an offset.
+Until they exist, these cases are reached only by the unit testbenches and the
+model tests above.
+
 Random draws
 ============
 
@@ -2561,16 +2835,17 @@ has not been read from a coverage run yet.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the three blocks where ordering and
+``make formal`` runs SymbiYosys on the four blocks where ordering and
 ownership matter most, the read tracker at its shipping size, the line-buffer
 ring at three small ones and, for one property, at the aggregation ring's own
-size, and the path memories of SGM mode at a small frame,
-and eqy on the mutant table rows that survive their tests (one
+size, the path memories of SGM mode at a small frame, and the right-column
+delay of the search offset at 8 entries (see `Proof of the right-column
+delay`_), and eqy on the mutant table rows that survive their tests (one
 of them still as a SymbiYosys miter). A SymbiYosys miter also takes the
 frame-end fault of `Frame end after both planes`_. Every proof is unbounded. A
 proof that ends undecided or runs past its time limit fails the target. The
-prove and cover targets of ``formal/rd``, ``formal/lbuf`` and ``formal/sgm``
-then print the
+prove and cover targets of ``formal/rd``, ``formal/lbuf``, ``formal/sgm`` and
+``formal/vagg`` then print the
 engine, the result and, for a cover task, the step at which each cover was
 reached. ``tools/sby_result.py`` reads these from the status and log that sby
 wrote for that run, and the target fails if they cannot be read.
@@ -2877,7 +3152,7 @@ Mutants
 =======
 
 ``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
-the tree and runs the row's test, which must fail. Of the 70 rows, 55 are
+the tree and runs the row's test, which must fail. Of the 71 rows, 56 are
 killed by their tests. Nine survive their tests and are proved equivalent by
 the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
 is valid), m014, m022, m024, m027, m040, m041, m050 and m069. m014 holds only
@@ -2887,7 +3162,8 @@ results of m001 to m068 come from the CI run that the README reports. m069 to
 m072 were drawn later and run on their own, one row at a time, with
 ``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``. m073 to
 m081 were run on their own in the same way, two rows at a time, and m082 to
-m084 one row at a time (see the subsection on SGM mode below).
+m085 one row at a time (see the subsections on SGM mode and on package
+constants below).
 
 Three of these proofs say less than the others. m027 and m040 change logic
 that only the assertions read (the row-length counter of ``tmk_cwgt_census``
@@ -3126,6 +3402,71 @@ on seed 1, ``tb_agg`` reports a MISMATCH of H at output (0, 0) (Wt 20 against
 5852). Lines with a conditional operator are now candidates, so a draw with an
 earlier seed picks other lines than it did. The rows in the table do not
 change.
+
+Package constants and moved lines
+---------------------------------
+
+Three options of ``tools/mutants_draw.py`` came with the search offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - What it does
+   * - ``--constant NAME=UNIT``
+     - Offers the whole definition of the named ``tmk_pkg`` constant, its
+       ``localparam`` line included, under that unit, whose test then runs the
+       row. Without the option a draw offers the same package lines as before
+   * - ``--diff A..B``
+     - Offers only the RTL lines that the range adds or modifies (one
+       revision alone compares it with the working tree). The RTL of the
+       working tree must be that of ``B``, and ``--files`` and ``--lines``
+       narrow the offer further
+   * - ``--follow A..B``
+     - Moves the line number of every row whose line the range moved, names
+       the rows whose line it changed or removed, leaves a row in place that
+       already reads its old text, rewrites the table and draws nothing
+
+A draw also stops, naming the rows, when a row in the files it offers no longer
+reads its old text at its line, because such a row would hide its new line
+from the draw and offer its old one. ``tools/mutants_run.sh`` now takes make
+variables in a row's test, for example ``test-top HARNESS_ONLY=sgm_16x16_d16``
+for one top-level row, and reads the harness logs of that row.
+
+The search offset fields moved the package functions down by seven lines, and
+m043 and m069 to m072 follow them. The right-column delay moved the lines of
+m015, m063, m081, m082 and m084 in ``tmk_vagg_issue`` and of m064 in
+``tmk_vagg_lane``, and those rows follow them too. The tables above give each
+row's line as it was drawn. Neither move changed a row's text, so the results
+above stand.
+
+m085 was drawn with ``--constant SgmCentreWeight=vagg`` over ``tmk_pkg``, the
+weight codes that both aggregation units use in SGM mode, and the row was
+committed before it ran. The seed and count of the draw are not recorded in
+the tree. The runner ran the row alone against ``unit-agg`` (twice, in 45 s
+and 44 s), and once more with ``test-top HARNESS_ONLY=sgm_16x16_d16`` as its
+test (88 s). The times are the wall time of the row alone on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line and fault
+     - Test
+     - Result
+   * - m085
+     - ``tmk_pkg.sv:587``, old text ``localparam wcode_t [WindowSize-1:0]
+       SgmCentreWeight = (WindowSize * WeightCodeWidth)'(1)``, new text the
+       same with ``'(0)``, so every weight of SGM mode is 0
+     - ``unit-agg``
+     - killed (MISMATCH of ``tb_agg`` on Sv at output (0, 0) of the first SGM
+       frame, ``sgm_full_rate``), and killed by the top-level row
+       ``sgm_16x16_d16``
+
+Every ASW frame of ``unit-agg`` before ``sgm_full_rate`` passed on the mutant.
+No ASW frame can see the fault, because both units read the constant only
+under ``sgm_enable``. The table keeps ``unit-agg`` as the row's test.
 
 Refactoring and layout carry
 ============================
