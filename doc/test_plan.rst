@@ -2324,11 +2324,11 @@ Search offset
 =============
 
 The search offset ``o`` moves the window of ``D`` levels to ``o`` to
-``o + D - 1`` (design document, section "Search offset"). Its faults, if any,
-sit where a right pixel is placed: in the right-column delay of ``tmk_vagg``,
-in the right flag delay of ``tmk_cwgt``, at the pixels with ``x < o`` that
-have no candidate, at the right pixels ``W - o`` to ``W - 1`` that no left
-pixel reaches, and in the release rule of ``tmk_post``. The reference model
+``o + D - 1`` (design document, section "Search offset"). It changes the block
+wherever a right pixel is placed, so the tests aim at the right-column delay of
+``tmk_vagg``, the right flag delay of ``tmk_cwgt``, the pixels with ``x < o``
+that have no candidate, the right pixels ``W - o`` to ``W - 1`` that no left
+pixel reaches, and the release rule of ``tmk_post``. The reference model
 takes the offset, so the top-level tests compare every pixel with it as at
 ``o = 0``, and each changed unit runs frames at offsets in its own testbench.
 
@@ -2369,11 +2369,6 @@ Each is compared with the model on every pixel.
    * - The accuracy scene set with a disparity base of 128 at ``o = 128``
      - The block's bad rate and invalid share beside those of the models (see
        below)
-
-The shift relation of the model below holds for ASW mode only on pixels far
-enough from the left edge, and in SGM mode on no pixel of a general scene, so
-the rows compare with the model at their own offset and never with a run at
-``o = 0``.
 
 Reference model
 ---------------
@@ -2451,15 +2446,18 @@ Unit testbenches
        ``offset_40_short_row``, ``width_is_offset``, ``width_below_offset``,
        ``width_16_offset_240``, ``width_one_past_offset``, and an abort at
        ``o = 90`` while the unreached right pixels drain, with the frame after
-       it
+       it. In SGM mode ``sgm_offset_1``, ``sgm_offset_16_full_rate``,
+       ``sgm_offset_127``, ``sgm_offset_128_full_rate``,
+       ``sgm_offset_240_d16``, ``sgm_offset_160_d64`` and
+       ``sgm_width_below_offset``
      - Left and right results against the testbench's own model of the rules
        in whole disparities. Every winner and code lies in the window, a
        pixel with ``x < o`` is invalid with confidence 0, the right results
        come in raster order with ``min(o, W)`` invalid ones at the end of each
-       row, and the three full-rate frames (``o`` = 16, 127 and 128) must
-       take a group in every cycle at 128 levels.
-       The SGM frames, whose sums come from the model through DPI, run at
-       ``o = 0`` only
+       row, and the full-rate frames at 128 levels (``o`` = 16, 127 and 128)
+       must take a group in every cycle. The SGM frames take their path sums,
+       selection and right view from the reference model through DPI at the
+       frame's offset
    * - ``unit-post``
      - ``offset_1``, ``offset_16_wide`` (1280 by 16), ``offset_16_rows``
        (48 by 96), ``offset_128``, ``offset_128_median_off``, ``offset_160``,
@@ -2508,8 +2506,8 @@ and that ``ready`` is never low two cycles in a row outside a reset.
 
 The proof covers the order of reads and writes in the RAM for every offset of
 its size. The lane write, the masking by position and the rotation of
-``tmk_vagg`` are checked in ``unit-agg`` only. Times of the three targets are
-not yet recorded here.
+``tmk_vagg`` are checked in ``unit-agg`` only. The run times of the three
+targets are not yet recorded.
 
 Throughput and accuracy at an offset
 ------------------------------------
