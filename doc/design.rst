@@ -342,8 +342,9 @@ the sequence (counting phantoms) forms output pixel ``k - 15`` in raster order,
 so the first 15 steps form no output (``out_valid`` low). For a valid output
 ``(out_x, out_y)`` the side carries the 31 horizontal weight codes for columns
 ``out_x - 15`` to ``out_x + 15`` (index ``i`` is column ``out_x - 15 + i``),
-zero for columns outside the frame, and the output pixel's ``inv_left`` and
-``inv_right``. When ``out_valid`` is low these fields are zero. ``frame_last``
+zero for columns outside the frame, the output pixel's ``inv_left``, and the
+``inv_right`` of column ``out_x - o`` of its row, 0 when ``out_x < o`` (see
+`Right flag delay`_). When ``out_valid`` is low these fields are zero. ``frame_last``
 marks the last step.
 
 Inside ``tmk_cwgt``, ``tmk_cwgt_vweight`` forms the vertical weight codes of
