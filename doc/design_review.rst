@@ -673,7 +673,8 @@ slot and rotation formulas of the shifted right window held, as did the
 masking of delayed columns from an earlier row or frame, the stages that work
 on window indices, the 8.4 code and the depths of ``tmk_post`` for
 ``x >= o``. The four faults below were found, and the plan was fixed as stated.
-Where a row says planned, the test or proof is not yet written.
+The top-level rows named below had not been run when this table was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -699,9 +700,10 @@ Where a row says planned, the test or proof is not yet written.
        flag for ``x < o``. The ``tmk_vagg`` delay holds census codes only.
      - ``unit-lbuf`` frames ``offset_1`` to ``offset_max_width``, whose
        expected packets carry the flag of column ``x - o``, and the assertions
-       of the flag delay at the end of ``tmk_cwgt_hweight``. Top-level rows
-       with the invalid outside policy, a band of right columns outside the
-       source at several offsets and the left-right check on are planned.
+       of the flag delay at the end of ``tmk_cwgt_hweight``. The top-level rows
+       ``offset_band_outside_o16``, ``offset_band_outside_o32`` and
+       ``offset_band_outside_o128``, with the invalid outside policy, right
+       columns 0 to 19 outside the source, and the left-right check on.
    * - 19
      - ``W = 64`` at ``o = 64``: no right pixel ever enters the ring,
        ``tmk_post`` releases nothing, and the frame never ends. ``W = 1280``
@@ -722,9 +724,10 @@ Where a row says planned, the test or proof is not yet written.
        ``width_below_offset``, ``width_240_offset_240`` and
        ``width_128_offset_200``, where no pixel has a candidate. ``unit-agg``
        frames ``offset_width_equal`` and ``offset_width_below``. The
-       assertions at the end of ``tmk_sel_ring`` and ``tmk_post_lr``.
-       Top-level rows with ``W <= o``, with ``o = 16`` over many rows and with
-       no candidate in the whole frame are planned.
+       assertions at the end of ``tmk_sel_ring`` and ``tmk_post_lr``. The
+       top-level rows ``offset_width_at_offset`` (64 columns at ``o = 64``)
+       and ``offset_width_below_offset``, where no pixel has a candidate, and
+       ``offset_16_widest_rows`` (1280 by 32 at ``o = 16``).
    * - 20
      - 64 levels at ``o = 160`` pass the check ``o + NDISP <= 256``, but a
        delay of 128 entries reads ``(s - 160) mod 128 = (s - 32) mod 128``,
@@ -738,8 +741,7 @@ Where a row says planned, the test or proof is not yet written.
        ``tmk_cwgt_hweight`` also has 256 entries and runs in ``unit-lbuf`` at
        ``offset_160`` (64 levels) and ``offset_240`` (16 levels).
        ``unit-regs`` checks 12 on both sides of its limit at 16, 64 and 128
-       levels. Top-level rows at ``o = 240`` with 16 levels and at
-       ``o = 160`` with 64 levels are planned.
+       levels. The top-level rows ``offset_240_d16`` and ``offset_160_d64``.
    * - 21
      - A delay of 128 entries at ``o = 128`` reads and writes the same entry
        in one period. Written first, as ``o = 0`` would need, the entry
@@ -761,5 +763,6 @@ Where a row says planned, the test or proof is not yet written.
        with an assertion that the flag goes through unchanged at ``o = 0``.
        ``formal-vagg-prove`` proves the delay at 8 entries for every offset
        from 0 to 7, half the depth included, and ``formal-vagg-sim`` runs the
-       same checks at the shipping 256 entries. Top-level rows at ``o`` = 0,
-       1, 2, 127, 128 and 240 are planned.
+       same checks at the shipping 256 entries. The top-level rows
+       ``offset_0_d128`` to ``offset_128_d128`` (``o`` = 0, 1, 2, 15, 16, 17,
+       127 and 128) and ``offset_240_d16``.

@@ -1457,7 +1457,7 @@ uniqueness and margin tests stay off in it.
      - Reset value of every register, field masks of the working registers under six patterns, byte strobes, ``pslverr`` and zero data on unmapped offsets, read-only registers ignoring writes, ``CTRL`` reading zero, no START without ``pstrb[0]``, ``irq_o`` low with nothing pending
    * - ``regs_config_checks``
      - regs, path
-     - Each of the twelve configuration checks failed one field at a time (27 variants, limits on both sides), each ending with cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access and zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
+     - Each of the thirteen configuration checks failed one field at a time (limits on both sides, check 12 at one above ``256 - NDISP``, at 255 and with check 2), each ending with cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access and zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
    * - ``regs_records_hold``
      - regs, path
      - Two frames without acknowledge, then a START held in HOLD with no traffic and ``SEQ`` unchanged, acknowledge without ``pstrb[0]`` ignored, records unchanged while held, launch after acknowledge, exact counters, ``REC_CYCLES`` within the harness's own count
@@ -2335,40 +2335,96 @@ takes the offset, so the top-level tests compare every pixel with it as at
 Top-level tests
 ---------------
 
-No row of ``dv/tests/list`` sets ``SEARCH_OFFSET`` yet. The rows below are
-planned, and the design review names them as the cover of its rows 18 to 21.
-Each is compared with the model on every pixel.
+Every row of the offset needs the feature ``offset``. The harness has three
+additions for it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Planned rows
-     - What they check
-   * - ``o`` = 0, 1, 2, 127, 128, and 240 at 16 levels
-     - The bypass at ``o = 0``, a read of the delay that needs the write of
-       the step before, and the largest offsets (review rows 20 and 21)
-   * - ``o = 160`` at 64 levels
-     - An offset above 128 below the top of the range (review row 20)
-   * - The invalid outside policy with a band of right columns outside the
-       source, at several offsets, with the left-right check on
-     - ``IR(x - d1)`` on the right pixel that the winner matches (review row
-       18)
-   * - ``W <= o``, ``o = 16`` over many rows of 1280 columns, and a frame in
-       which no pixel has a candidate
-     - ``W`` right results a row and the release rule, so that the frame ends
-       and every pixel is written once (review row 19)
-   * - Back-to-back frames that change ``SEARCH_OFFSET`` while the next START
-       is pending
-     - The running frame keeps its offset and the pending one launches with
-       the new one (specification, section "Where requests meet")
-   * - SGM mode at an offset
-     - Path costs over the window, whose ends are ``o`` and ``o + D - 1``
-   * - The two throughput strips of `Targets`_ at ``o = 128``
-     - The limits of 8.5 and 10 cycles per pixel, which the specification
-       keeps at every offset
-   * - The accuracy scene set with a disparity base of 128 at ``o = 128``
-     - The block's bad rate and invalid share beside those of the models (see
-       below)
+   * - Option
+     - Meaning
+   * - ``--set SEARCH_OFFSET=o``
+     - The offset by name, or a comma list with one value per frame
+   * - ``--disparity-base L``
+     - Renders every true disparity of the scenes ``L`` levels larger (the
+       right view is read ``L`` columns further on), so that a scene lands in
+       the window of an offset
+   * - ``--right-mesh band``, ``--band C``
+     - The identity moved left by ``C`` source columns (20 by default), so
+       that output columns 0 to ``C - 1`` sample left of the source
+
+In every frame with an offset the harness reads back each pixel with
+``x < o``, which must be invalid with confidence 0, and prints the count of
+those that are not. ``--expect-gray`` works out the gray frame at an offset in
+both modes, ``--expect-top-level`` asks for a valid winner at ``o + D - 1``,
+and the ``config`` scenario adds check 12 at one above ``256 - NDISP``, at
+255, together with check 2 (``NDISP`` 144 at ``o = 120``), and a legal frame
+at ``256 - NDISP``. An accuracy test at an offset prints its figures beside the
+limits of ``o = 0`` and fails only when its frames are not the shifted scene
+set.
+
+The offset rows of ``dv/tests/list`` are these. Each compares every frame with
+the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``offset_0_d128``, ``offset_1_d128``, ``offset_2_d128``,
+       ``offset_15_d128``, ``offset_16_d128``, ``offset_17_d128``,
+       ``offset_127_d128``, ``offset_128_d128``
+     - The bypass at ``o = 0``, reads of the delay that need the write of the
+       step before, offsets around the lane and slot boundaries, and half the
+       delay depth, at 128 levels with every post-processing step on (review
+       rows 20 and 21)
+   * - ``offset_240_d16``, ``offset_160_d64``
+     - The top of the 256-level range at 16 levels, and an offset above 128
+       at 64 levels (review row 20)
+   * - ``offset_width_at_offset``, ``offset_width_below_offset``
+     - Frames of 64 columns at ``o = 64`` and of 32 at ``o = 128``, where no
+       pixel has a candidate and the frame must still end (review row 19)
+   * - ``offset_16_widest_rows``
+     - 1280-column rows at ``o = 16``, where a right stream short by ``o`` a
+       row would drift (review row 19)
+   * - ``offset_band_outside_o16``, ``offset_band_outside_o32``,
+       ``offset_band_outside_o128``
+     - The invalid outside policy with the right mesh moved left by 20
+       columns, so that right columns 0 to 19 are flagged, with the left-right
+       check and the median on (review row 18)
+   * - ``offset_uniqueness_margin``
+     - Repeated texture at ``o = 64`` with the uniqueness and margin tests
+       (``--expect-unique ratio,margin``)
+   * - ``offset_gray_uniform``, ``offset_sgm_gray``
+     - Gray frames at offsets 5, 20 and 40, and in SGM mode at 24 and 3,
+       checked pixel by pixel with ``--expect-gray``
+   * - ``offset_sgm_d64``
+     - SGM mode at ``o = 48``
+   * - ``offset_top_of_range_o128``
+     - Winners at ``o + D - 1 = 255`` (``--expect-top-level``)
+   * - ``offset_change_b2b``
+     - Four frames back to back at offsets 0, 128, 17 and 240,
+       ``SEARCH_OFFSET`` written only once the next START is pending
+   * - ``offset_abort_mid_frame``, ``offset_reset_mid_frame``
+     - An abort with AR held and a port reset in mid-frame at ``o = 128``,
+       each followed by a compared frame at ``o = 16``
+   * - ``offset_config_checks``
+     - The configuration checks at ``o = 96``, check 12 among them, then a
+       correct frame
+   * - ``offset_base128_scenes``
+     - Slanted, steps and periodic scenes with disparities of 128 to 255 at
+       ``o = 128``
+   * - ``offset_throughput_identity``, ``offset_throughput_vertical``
+     - The two throughput strips of `Targets`_ at ``o = 128`` on scenes with a
+       disparity base of 128, against the limits of 8.5 and 10 cycles per
+       pixel, which the specification keeps at every offset
+   * - ``offset_accuracy_o128``
+     - The accuracy scene set with a disparity base of 128 at ``o = 128`` (see
+       `Throughput and accuracy at an offset`_)
+
+``make full-frame-offset`` runs one 1280 by 800 frame at ``o = 128`` on a
+scene with a disparity base of 128, outside CI. No result of these rows was
+recorded when this plan was written.
 
 Reference model
 ---------------
@@ -2513,8 +2569,9 @@ Throughput and accuracy at an offset
 ------------------------------------
 
 The specification keeps both throughput limits at every search offset, so the
-two strips of `Targets`_ are to run at ``o = 128`` as well. They are planned
-rows and have not been run, so no figure is given.
+two strips of `Targets`_ run at ``o = 128`` as well
+(``offset_throughput_identity`` and ``offset_throughput_vertical``). They had
+not been run when this plan was written, so no figure is given.
 
 The accuracy limits of the specification hold at ``o = 0``. At ``o = 128`` the
 accuracy scenes are rendered with every disparity 128 levels larger
@@ -2577,19 +2634,24 @@ The fixed-point model's pooled bad rate of 4.64% lies below the 6% of
 points below the double model's. The shifted set counts fewer pixels
 (156,298 non-occluded against 275,217 at ``o = 0``), because every pixel whose
 match falls left of column 0 is occluded and none left of column 128 counts,
-so the two sets are not the same pixels. The block's own figures at
-``o = 128`` need the planned harness row and have not been run.
+so the two sets are not the same pixels. ``offset_accuracy_o128`` measures
+the block on the same set and prints the block's rates beside the 6% limit and
+the double model's, but it had not been run when this plan was written, so no
+figure of the block is given.
 
 Cover points of the offset
 --------------------------
 
-No bin of ``dv/harness/tmk_tb_cover.sv`` reads the offset yet. Bins are
-planned for a correct frame at ``o = 0``, at an offset from 1 to 127 and at
+No bin of ``dv/harness/tmk_tb_cover.sv`` reads the offset yet. The facts that
+the harness passes in follow the window, so ``refine_at_zero`` and
+``refine_at_top`` count a winner at ``o`` and at ``o + D - 1``, and
+``left_of_column_zero`` a pixel whose window reaches left of column 0. Bins of
+their own are planned for a correct frame at ``o = 0``, at an offset from 1 to 127 and at
 128 or above, for a pixel without a candidate, a winner at each end of the
 window at a nonzero offset, a right pixel that no left pixel reaches, a frame
 with ``W <= o``, and a right flag set on a matched right pixel at an offset.
-Until they exist, these cases are reached only by the unit testbenches and the
-model tests above.
+Until they exist, these cases are checked by the rows, the unit testbenches
+and the model tests above but not counted by ``make coverage``.
 
 Random draws
 ============
