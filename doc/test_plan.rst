@@ -49,7 +49,7 @@ One test can be run by hand, for example::
    * - ``--chroma``
      - ``rendered`` (default) or ``random``, which replaces the left chroma plane by random bytes (see `Weight checks`_)
    * - ``--left-mesh``, ``--right-mesh``, ``--shift``
-     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row), ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside) ``fan`` (the identity down to the middle node row, then a vertical shear of 120 source rows per node column, see `Reads at the limit and at the frame end`_) and ``band`` (the identity moved left by ``--band`` columns, see `Search offset`_)
+     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row), ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside), ``fan`` (the identity down to the middle node row, then a vertical shear of 120 source rows per node column, see `Reads at the limit and at the frame end`_) and ``band`` (the identity moved left by ``--band`` columns, see `Search offset`_)
    * - ``--disparity-base``
      - Levels added to every true disparity of the rendered scenes (see `Search offset`_)
    * - ``--memory``
