@@ -3468,7 +3468,8 @@ change.
 Package constants and moved lines
 ---------------------------------
 
-Three options of ``tools/mutants_draw.py`` came with the search offset.
+Three options of ``tools/mutants_draw.py`` serve draws over a change such as
+the search offset.
 
 .. list-table::
    :header-rows: 1
@@ -3499,8 +3500,8 @@ The search offset fields moved the package functions down by seven lines, and
 m043 and m069 to m072 follow them. The right-column delay moved the lines of
 m015, m063, m081, m082 and m084 in ``tmk_vagg_issue`` and of m064 in
 ``tmk_vagg_lane``, and those rows follow them too. The tables above give each
-row's line as it was drawn. Neither move changed a row's text, so the results
-above stand.
+row's line as it was drawn. Neither move changed a row's text, and the results
+above are those of the runs before the move.
 
 m085 was drawn with ``--constant SgmCentreWeight=vagg`` over ``tmk_pkg``, the
 weight codes that both aggregation units use in SGM mode, and the row was
