@@ -49,7 +49,9 @@ One test can be run by hand, for example::
    * - ``--chroma``
      - ``rendered`` (default) or ``random``, which replaces the left chroma plane by random bytes (see `Weight checks`_)
    * - ``--left-mesh``, ``--right-mesh``, ``--shift``
-     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row), ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside) and ``fan`` (the identity down to the middle node row, then a vertical shear of 120 source rows per node column, see `Reads at the limit and at the frame end`_)
+     - Mesh kind per camera and the vertical mesh's shift in rows. Besides the model's kinds the harness builds ``rowup`` (the identity moved up by one source row), ``upleft`` (moved up by one row and left by one column, so output row 0 and column 0 lie outside), ``fan`` (the identity down to the middle node row, then a vertical shear of 120 source rows per node column, see `Reads at the limit and at the frame end`_) and ``band`` (the identity moved left by ``--band`` columns, see `Search offset`_)
+   * - ``--disparity-base``
+     - Levels added to every true disparity of the rendered scenes (see `Search offset`_)
    * - ``--memory``
      - ``ideal``, ``random`` or ``fixed`` (see below)
    * - ``--layout``
@@ -115,8 +117,9 @@ runs alone.
        4,096 bits
    * - ``make formal``
      - The SymbiYosys proofs of the read tracker (``formal/rd``), of the
-       line-buffer ring (``formal/lbuf``) and of the access order of the SGM
-       path memories (``formal/sgm``), each with a Verilator run of the
+       line-buffer ring (``formal/lbuf``), of the access order of the SGM
+       path memories (``formal/sgm``) and of the right-column delay
+       (``formal/vagg``), each with a Verilator run of the
        same checks as concurrent assertions, the equivalence proofs of the
        mutants that survive their tests and of the frame-end fault of `Frame
        end after both planes`_ (``formal/equiv``). Every proof is
@@ -1456,7 +1459,7 @@ uniqueness and margin tests stay off in it.
      - Reset value of every register, field masks of the working registers under six patterns, byte strobes, ``pslverr`` and zero data on unmapped offsets, read-only registers ignoring writes, ``CTRL`` reading zero, no START without ``pstrb[0]``, ``irq_o`` low with nothing pending
    * - ``regs_config_checks``
      - regs, path
-     - Each of the twelve configuration checks failed one field at a time (27 variants, limits on both sides), each ending with cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access and zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
+     - Each of the thirteen configuration checks failed one field at a time (limits on both sides, check 12 at one above ``256 - NDISP``, at 255 and with check 2), each ending with cause CONFIG only, ``REC_CFG_ERR`` as the model computes it, no memory access and zero counters. A census point beyond N with an illegal offset is accepted. Then a correct frame
    * - ``regs_records_hold``
      - regs, path
      - Two frames without acknowledge, then a START held in HOLD with no traffic and ``SEQ`` unchanged, acknowledge without ``pstrb[0]`` ignored, records unchanged while held, launch after acknowledge, exact counters, ``REC_CYCLES`` within the harness's own count
@@ -2319,6 +2322,339 @@ disparities beyond ``x``, both sides of the ratio limit at ratios 1, 3, 16 and
 settings, and an abort and a reset in SGM mode followed by clean frames of both
 modes. A run fails when one of its 23 SGM cover points is never hit.
 
+Search offset
+=============
+
+The search offset ``o`` moves the window of ``D`` levels to ``o`` to
+``o + D - 1`` (design document, section "Search offset"). It changes the block
+wherever a right pixel is placed, so the tests aim at the right-column delay of
+``tmk_vagg``, the right flag delay of ``tmk_cwgt``, the pixels with ``x < o``
+that have no candidate, the right pixels ``W - o`` to ``W - 1`` that no left
+pixel reaches, and the release rule of ``tmk_post``. The reference model
+takes the offset, so the top-level tests compare every pixel with it as at
+``o = 0``, and each changed unit runs frames at offsets in its own testbench.
+
+Top-level tests
+---------------
+
+Every row of the offset needs the feature ``offset``. The harness has three
+additions for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+   * - ``--set SEARCH_OFFSET=o``
+     - The offset by name, or a comma list with one value per frame
+   * - ``--disparity-base L``
+     - Renders every true disparity of the scenes ``L`` levels larger (the
+       right view is read ``L`` columns further on), so that a scene lands in
+       the window of an offset
+   * - ``--right-mesh band``, ``--band C``
+     - The identity moved left by ``C`` source columns (20 by default), so
+       that output columns 0 to ``C - 1`` sample left of the source
+
+In every frame with an offset the harness reads back each pixel with
+``x < o``, which must be invalid with confidence 0, and prints the count of
+those that are not. ``--expect-gray`` works out the gray frame at an offset in
+both modes, ``--expect-top-level`` asks for a valid winner at ``o + D - 1``,
+and the ``config`` scenario adds check 12 at one above ``256 - NDISP``, at
+255, together with check 2 (``NDISP`` 144 at ``o = 120``), and a legal frame
+at ``256 - NDISP``. An accuracy test at an offset prints its figures beside the
+limits of ``o = 0`` and fails only when its frames are not the shifted scene
+set.
+
+The offset rows of ``dv/tests/list`` are these. Each compares every frame with
+the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``offset_0_d128``, ``offset_1_d128``, ``offset_2_d128``,
+       ``offset_15_d128``, ``offset_16_d128``, ``offset_17_d128``,
+       ``offset_127_d128``, ``offset_128_d128``
+     - The bypass at ``o = 0``, reads of the delay that need the write of the
+       step before, offsets around the lane and slot boundaries, and half the
+       delay depth, at 128 levels with every post-processing step on (review
+       rows 20 and 21)
+   * - ``offset_240_d16``, ``offset_160_d64``
+     - The top of the 256-level range at 16 levels, and an offset above 128
+       at 64 levels (review row 20)
+   * - ``offset_width_at_offset``, ``offset_width_below_offset``
+     - Frames of 64 columns at ``o = 64`` and of 32 at ``o = 128``, where no
+       pixel has a candidate and the frame must still end (review row 19)
+   * - ``offset_16_widest_rows``
+     - 1280-column rows at ``o = 16``, where a right stream short by ``o`` a
+       row would drift (review row 19)
+   * - ``offset_band_outside_o16``, ``offset_band_outside_o32``,
+       ``offset_band_outside_o128``
+     - The invalid outside policy with the right mesh moved left by 20
+       columns, so that right columns 0 to 19 are flagged, with the left-right
+       check and the median on (review row 18)
+   * - ``offset_uniqueness_margin``
+     - Repeated texture at ``o = 64`` with the uniqueness and margin tests
+       (``--expect-unique ratio,margin``)
+   * - ``offset_gray_uniform``, ``offset_sgm_gray``
+     - Gray frames at offsets 5, 20 and 40, and in SGM mode at 24 and 3,
+       checked pixel by pixel with ``--expect-gray``
+   * - ``offset_sgm_d64``
+     - SGM mode at ``o = 48``
+   * - ``offset_top_of_range_o128``
+     - Winners at ``o + D - 1 = 255`` (``--expect-top-level``)
+   * - ``offset_change_b2b``
+     - Four frames back to back at offsets 0, 128, 17 and 240,
+       ``SEARCH_OFFSET`` written only once the next START is pending
+   * - ``offset_abort_mid_frame``, ``offset_reset_mid_frame``
+     - An abort with AR held and a port reset in mid-frame at ``o = 128``,
+       each followed by a compared frame at ``o = 16``
+   * - ``offset_config_checks``
+     - The configuration checks at ``o = 96``, check 12 among them, then a
+       correct frame
+   * - ``offset_base128_scenes``
+     - Slanted, steps and periodic scenes with disparities of 128 to 255 at
+       ``o = 128``
+   * - ``offset_throughput_identity``, ``offset_throughput_vertical``
+     - The two throughput strips of `Targets`_ at ``o = 128`` on scenes with a
+       disparity base of 128, against the limits of 8.5 and 10 cycles per
+       pixel, which the specification keeps at every offset
+   * - ``offset_accuracy_o128``
+     - The accuracy scene set with a disparity base of 128 at ``o = 128`` (see
+       `Throughput and accuracy at an offset`_)
+
+``make full-frame-offset`` runs one 1280 by 800 frame at ``o = 128`` on a
+scene with a disparity base of 128, outside CI. No result of these rows was
+recorded when this plan was written.
+
+Reference model
+---------------
+
+``make model-test`` runs the model's tests of the offset. They check the
+register and check 12 on both sides of its limit, that a rejected offset reads
+no memory, random frames at random offsets (some past the frame width) against
+a direct reading of the specification in both modes, pixels with ``x < o``,
+frames with ``W <= o``, the right pixels ``W - o`` to ``W - 1``, refinement at
+both window ends and at ``o + D = 256`` (code 0x0FF0), ``IR(x - d1)`` with a
+band of right pixels outside the source, and the uniform gray frame at an
+offset.
+
+They also check a shift relation between two runs. Run A is a pair at
+``o = 0``, and run B the same pair with the right view ``s`` columns further
+on (right column ``j`` of B shows column ``j + s`` of A) at ``o = s``, for
+``s`` = 1, 16, 17, 64 and 128. Where both runs read the same pixels, B must
+give the winner, refined value, pre-median and output of A plus ``s`` (plus
+``16 s`` in the plane), the same costs, flags, validity and confidence, and a
+partner right disparity ``s`` larger. With ``rc`` the largest ``|DX|`` of the
+census pattern, that holds for ``s + D + 14 + rc <= x <= W - 16 - rc``, with
+one column more on each side for the median. One scene per shift (slanted,
+mixed, steps and periodic, 256 by 32 at 32 levels) runs in ASW mode at the
+reset configuration with confidence gain 1. In SGM mode path 0 starts at
+column 0, where a cost is ``N`` in B and a real cost in A, so no pixel of a
+general scene qualifies. The path test therefore builds frames whose costs on
+the first ``s + D - 1`` columns are ``N`` in both runs, and compares every
+pixel from ``x = s + D - 1`` on (one more for the median) in both modes.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Frames at an offset
+     - What they check
+   * - ``unit-regs``
+     - Reset value, field mask, shadow copy under a pending START, the
+       configuration cases of check 12 and a reset in mid-frame
+     - ``SEARCH_OFFSET`` reads 0 after reset and takes bits 7:0, the running
+       frame keeps its offset, and check 12 passes at 128 + 128, 240 + 16 and
+       160 + 64 and fails at 129 + 128, 241 + 16, 255 + 16 and 193 + 64, alone
+       and beside other checks. ``header_check.cpp`` checks the new fields of
+       ``sw/tmk_regs.h``
+   * - ``unit-lbuf``
+     - ``offset_1``, ``offset_2``, ``offset_0_after``, ``offset_17``,
+       ``offset_15``, ``offset_127``, ``offset_128``, ``offset_160``,
+       ``offset_240``, ``offset_no_partner``, ``offset_at_width``,
+       ``offset_full_rate``, ``offset_max_width``, ``offset_abort`` and
+       ``offset_reset`` with the frames after them, ``ends_offset_37``, and
+       the stopped frames and their successors at offsets from 0 to past the
+       frame width
+     - Every packet's ``inv_right`` is the flag of column ``x - o``, and 0
+       for ``x < o``, with one right pixel in ten flagged. The assertions of
+       the flag delay run in every frame
+   * - ``unit-agg``
+     - ``offset_full_rate``, ``offset_full_rate_top``,
+       ``offset_full_rate_16``, ``offset0_g8`` to ``offset128_g1`` (``o`` =
+       0, 1, 2, 15, 16, 17, 127 and 128 at 128 and 16 levels with output
+       stalls), ``offset240_16``, ``offset160_64``, ``offset_width_equal``,
+       ``offset_width_below``, a restart and an abort at an offset with the
+       frames after them, ``sgm_offset``, ``sgm_offset_top`` and eight
+       ``offset_random*`` frames
+     - Every vertical and horizontal sum against the cost formula with right
+       column ``x - o - k``. At full rate a frame may take one cycle a group
+       at 128 levels and two at 16 levels, where the delay takes a read and a
+       write a step. The assertions of ``tmk_vagg_delay`` run in every frame
+   * - ``unit-sel``
+     - ``offset_1``, ``offset_2``, ``offset_16_full_rate``, ``offset_17``,
+       ``offset_127_full_rate``, ``offset_128_full_rate``,
+       ``offset_128_stalls``, ``offset_240_d16``, ``offset_240_d16_fast``,
+       ``offset_160_d64``, ``offset_100_d96_bursty``, ``offset_refine_off``,
+       ``offset_40_short_row``, ``width_is_offset``, ``width_below_offset``,
+       ``width_16_offset_240``, ``width_one_past_offset``, and an abort at
+       ``o = 90`` while the unreached right pixels drain, with the frame after
+       it. In SGM mode ``sgm_offset_1``, ``sgm_offset_16_full_rate``,
+       ``sgm_offset_127``, ``sgm_offset_128_full_rate``,
+       ``sgm_offset_240_d16``, ``sgm_offset_160_d64`` and
+       ``sgm_width_below_offset``
+     - Left and right results against the testbench's own model of the rules
+       in whole disparities. Every winner and code lies in the window, a
+       pixel with ``x < o`` is invalid with confidence 0, the right results
+       come in raster order with ``min(o, W)`` invalid ones at the end of each
+       row, and the full-rate frames at 128 levels (``o`` = 16, 127 and 128)
+       must take a group in every cycle. The SGM frames take their path sums,
+       selection and right view from the reference model through DPI at the
+       frame's offset
+   * - ``unit-post``
+     - ``offset_1``, ``offset_16_wide`` (1280 by 16), ``offset_16_rows``
+       (48 by 96), ``offset_128``, ``offset_128_median_off``, ``offset_160``,
+       ``offset_240``, ``offset_240_wide``, ``offset_239_lr_off``,
+       ``offset_200_slow``, ``width_at_offset``, ``width_below_offset``,
+       ``width_240_offset_240``, ``width_128_offset_200``, aborts at ``o`` =
+       96 and 160, a reset at ``o = 64`` and the frames after them
+     - Both planes against the testbench's model of the output rule and the
+       median, with whole disparities up to 255 and the right results of
+       pixels ``W - o`` to ``W - 1`` invalid with any value. The number of
+       left results released at once must be ``H min(o, W)``
+
+``tb_sel`` has seven cover points of the offset: a pixel without a candidate,
+a winner at ``o`` and one at ``o + D - 1`` at a nonzero offset, a pixel whose
+window reaches left of column 0, a refined pixel at an offset, an unreached
+right pixel, and a row without a reached right pixel. A run fails when one of
+them is never hit, as for its other cover points.
+
+Proof of the right-column delay
+-------------------------------
+
+``make formal`` includes ``formal/vagg``. Its harness drives
+``tmk_vagg_delay`` at 8 entries of 4 bits with any sequence of resets,
+flushes, offsets from 0 to 7, codes and input gaps, the offset held within a
+frame. It watches one step, picked freely, and requires that the step ``o``
+steps later gets its codes, that the codes go through unchanged at ``o = 0``,
+and that ``ready`` is never low two cycles in a row outside a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - What it runs
+   * - ``formal-vagg-prove``
+     - abc pdr
+     - The properties above, unbounded
+   * - ``formal-vagg-cover``
+     - smtbmc boolector, depth 24
+     - A watched step read back at ``o = 1`` and at ``o = 7``
+   * - ``formal-vagg-sim``
+     - Verilator
+     - The same checks as concurrent assertions, with the assertions of
+       ``tmk_vagg_delay``, for 200,000 random cycles at 8 entries of 4 bits
+       and 50,000 at the shipping 256 entries of 744 bits
+
+The proof covers the order of reads and writes in the RAM for every offset of
+its size. The lane write, the masking by position and the rotation of
+``tmk_vagg`` are checked in ``unit-agg`` only. The run times of the three
+targets are not yet recorded.
+
+Throughput and accuracy at an offset
+------------------------------------
+
+The specification keeps both throughput limits at every search offset, so the
+two strips of `Targets`_ run at ``o = 128`` as well
+(``offset_throughput_identity`` and ``offset_throughput_vertical``). They had
+not been run when this plan was written, so no figure is given.
+
+The accuracy limits of the specification hold at ``o = 0``. At ``o = 128`` the
+accuracy scenes are rendered with every disparity 128 levels larger
+(``accuracy_scenes(128)``, a disparity base of 128 in the renderer) and run
+with every other register at its reset value. The figures are reported beside
+the 6% limit and beside the double model at the same offset, and a miss fails
+nothing. ``make model-accuracy-offset`` runs both models and fails only when
+the frames are not the shifted scene set at that offset. It is not part of
+``make ci``.
+
+.. list-table:: Accuracy scene set with a disparity base of 128 at ``o = 128``, percent of the non-occluded pixels (``make model-accuracy-offset``)
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - Scene
+     - Fixed-point bad
+     - Fixed-point invalid
+     - Fixed-point strict
+     - Double bad
+     - Double invalid
+     - Double strict
+   * - slanted
+     - 0.55
+     - 2.64
+     - 3.19
+     - 0.60
+     - 2.55
+     - 3.15
+   * - steps
+     - 0.56
+     - 1.80
+     - 2.37
+     - 0.62
+     - 1.76
+     - 2.38
+   * - periodic
+     - 10.43
+     - 74.44
+     - 84.87
+     - 9.92
+     - 75.93
+     - 85.85
+   * - flat
+     - 7.03
+     - 20.72
+     - 27.75
+     - 7.00
+     - 20.56
+     - 27.56
+   * - pooled
+     - 4.64
+     - 24.89
+     - 29.54
+     - 4.53
+     - 25.19
+     - 29.73
+
+The fixed-point model's pooled bad rate of 4.64% lies below the 6% of
+``o = 0``, 0.11 points above the double model, and its invalid share 0.30
+points below the double model's. The shifted set counts fewer pixels
+(156,298 non-occluded against 275,217 at ``o = 0``), because every pixel whose
+match falls left of column 0 is occluded and none left of column 128 counts,
+so the two sets are not the same pixels. ``offset_accuracy_o128`` measures
+the block on the same set and prints the block's rates beside the 6% limit and
+the double model's, but it had not been run when this plan was written, so no
+figure of the block is given.
+
+Cover points of the offset
+--------------------------
+
+No bin of ``dv/harness/tmk_tb_cover.sv`` reads the offset yet. The facts that
+the harness passes in follow the window, so ``refine_at_zero`` and
+``refine_at_top`` count a winner at ``o`` and at ``o + D - 1``, and
+``left_of_column_zero`` a pixel whose window reaches left of column 0. Bins of
+their own are planned for a correct frame at ``o = 0``, at an offset from 1 to 127 and at
+128 or above, for a pixel without a candidate, a winner at each end of the
+window at a nonzero offset, a right pixel that no left pixel reaches, a frame
+with ``W <= o``, and a right flag set on a matched right pixel at an offset.
+Until they exist, these cases are checked by the rows, the unit testbenches
+and the model tests above but not counted by ``make coverage``.
+
 Random draws
 ============
 
@@ -2561,16 +2897,17 @@ has not been read from a coverage run yet.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the three blocks where ordering and
+``make formal`` runs SymbiYosys on the four blocks where ordering and
 ownership matter most, the read tracker at its shipping size, the line-buffer
 ring at three small ones and, for one property, at the aggregation ring's own
-size, and the path memories of SGM mode at a small frame,
-and eqy on the mutant table rows that survive their tests (one
+size, the path memories of SGM mode at a small frame, and the right-column
+delay of the search offset at 8 entries (see `Proof of the right-column
+delay`_), and eqy on the mutant table rows that survive their tests (one
 of them still as a SymbiYosys miter). A SymbiYosys miter also takes the
 frame-end fault of `Frame end after both planes`_. Every proof is unbounded. A
 proof that ends undecided or runs past its time limit fails the target. The
-prove and cover targets of ``formal/rd``, ``formal/lbuf`` and ``formal/sgm``
-then print the
+prove and cover targets of ``formal/rd``, ``formal/lbuf``, ``formal/sgm`` and
+``formal/vagg`` then print the
 engine, the result and, for a cover task, the step at which each cover was
 reached. ``tools/sby_result.py`` reads these from the status and log that sby
 wrote for that run, and the target fails if they cannot be read.
@@ -2877,7 +3214,7 @@ Mutants
 =======
 
 ``make mutants`` applies each run row of ``dv/mutants/table.tsv`` to a copy of
-the tree and runs the row's test, which must fail. Of the 70 rows, 55 are
+the tree and runs the row's test, which must fail. Of the 71 rows, 56 are
 killed by their tests. Nine survive their tests and are proved equivalent by
 the ``formal-equiv-*`` targets above: m010 (with a column popped only while it
 is valid), m014, m022, m024, m027, m040, m041, m050 and m069. m014 holds only
@@ -2887,7 +3224,8 @@ results of m001 to m068 come from the CI run that the README reports. m069 to
 m072 were drawn later and run on their own, one row at a time, with
 ``MUTANT_ROWS="m069 m070 m071 m072" MUTANT_JOBS=1 make mutants``. m073 to
 m081 were run on their own in the same way, two rows at a time, and m082 to
-m084 one row at a time (see the subsection on SGM mode below).
+m085 one row at a time (see the subsections on SGM mode and on package
+constants below).
 
 Three of these proofs say less than the others. m027 and m040 change logic
 that only the assertions read (the row-length counter of ``tmk_cwgt_census``
@@ -3126,6 +3464,72 @@ on seed 1, ``tb_agg`` reports a MISMATCH of H at output (0, 0) (Wt 20 against
 5852). Lines with a conditional operator are now candidates, so a draw with an
 earlier seed picks other lines than it did. The rows in the table do not
 change.
+
+Package constants and moved lines
+---------------------------------
+
+Three options of ``tools/mutants_draw.py`` serve draws over a change such as
+the search offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - What it does
+   * - ``--constant NAME=UNIT``
+     - Offers the whole definition of the named ``tmk_pkg`` constant, its
+       ``localparam`` line included, under that unit, whose test then runs the
+       row. Without the option a draw offers the same package lines as before
+   * - ``--diff A..B``
+     - Offers only the RTL lines that the range adds or modifies (one
+       revision alone compares it with the working tree). The RTL of the
+       working tree must be that of ``B``, and ``--files`` and ``--lines``
+       narrow the offer further
+   * - ``--follow A..B``
+     - Moves the line number of every row whose line the range moved, names
+       the rows whose line it changed or removed, leaves a row in place that
+       already reads its old text, rewrites the table and draws nothing
+
+A draw also stops, naming the rows, when a row in the files it offers no longer
+reads its old text at its line, because such a row would hide its new line
+from the draw and offer its old one. ``tools/mutants_run.sh`` now takes make
+variables in a row's test, for example ``test-top HARNESS_ONLY=sgm_16x16_d16``
+for one top-level row, and reads the harness logs of that row.
+
+The search offset fields moved the package functions down by seven lines, and
+m043 and m069 to m072 follow them. The right-column delay moved the lines of
+m015, m063, m081, m082 and m084 in ``tmk_vagg_issue`` and of m064 in
+``tmk_vagg_lane``, and those rows follow them too. The tables above give each
+row's line as it was drawn. Neither move changed a row's text, and the results
+above are those of the runs before the move.
+
+m085 was drawn with ``--constant SgmCentreWeight=vagg`` over ``tmk_pkg``, the
+weight codes that both aggregation units use in SGM mode, and the row was
+committed before it ran. The seed and count of the draw are not recorded in
+the tree. The runner ran the row alone against ``unit-agg`` (twice, in 45 s
+and 44 s), and once more with ``test-top HARNESS_ONLY=sgm_16x16_d16`` as its
+test (88 s). The times are the wall time of the row alone on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line and fault
+     - Test
+     - Result
+   * - m085
+     - ``tmk_pkg.sv:587``, old text ``localparam wcode_t [WindowSize-1:0]
+       SgmCentreWeight = (WindowSize * WeightCodeWidth)'(1)``, new text the
+       same with ``'(0)``, so every weight of SGM mode is 0
+     - ``unit-agg``
+     - killed (MISMATCH of ``tb_agg`` on Sv at output (0, 0) of the first SGM
+       frame, ``sgm_full_rate``), and killed by the top-level row
+       ``sgm_16x16_d16``
+
+Every ASW frame of ``unit-agg`` before ``sgm_full_rate`` passed on the mutant.
+No ASW frame can see the fault, because both units read the constant only
+under ``sgm_enable``. The table keeps ``unit-agg`` as the row's test.
 
 Refactoring and layout carry
 ============================
