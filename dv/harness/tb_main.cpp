@@ -30,9 +30,12 @@ void usage() {
       "  --name NAME --scenario frame|errors|reset|regs|config|abort|overrun|records|held-abort\n"
       "  --width W --height H --ndisp D --scene KIND --chroma rendered|random --left-mesh KIND --right-mesh KIND\n"
       "  --shift ROWS (scene kinds of the model, and top: random luma whose right view is the left one moved by\n"
-      "  ndisp-1)\n"
+      "  disparity base + ndisp-1)\n"
+      "  --disparity-base LEVELS (every true disparity of the rendered scenes that many levels larger)\n"
+      "  --band COLUMNS (columns by which the band mesh moves the identity left, 20 by default)\n"
       "  (mesh kinds of the model, rowup: identity moved up by one source row, and upleft: moved up by one\n"
-      "  row and left by one column, fan: identity down to the middle node row, then a steep vertical shear)\n"
+      "  row and left by one column, fan: identity down to the middle node row, then a steep vertical shear,\n"
+      "  band: identity moved left by --band columns, so that output columns 0 to band-1 lie outside)\n"
       "  --seed N --memory ideal|random|fixed --aw-after-w --layout plain|padded|page --frames N --back-to-back --vary\n"
       "  --close-delay CYCLES (from each rise of irq_o to the close of the ended frame's traffic count)\n"
       "  --write-pending REGISTER[,REGISTER...] (with --back-to-back: these registers keep the running frame's value\n"
@@ -113,6 +116,22 @@ bool parse_test(const std::vector<std::string>& args, tb::Options& o) {
       o.right_mesh = value();
     } else if (a == "--shift") {
       o.vertical_shift = std::atof(value().c_str());
+    } else if (a == "--disparity-base") {
+      std::string text = value();
+      char* end = nullptr;
+      o.disparity_base = static_cast<int>(std::strtol(text.c_str(), &end, 10));
+      if (text.empty() || *end != '\0' || o.disparity_base < 0 || o.disparity_base > 255) {
+        std::printf("--disparity-base needs a level from 0 to 255\n");
+        return false;
+      }
+    } else if (a == "--band") {
+      std::string text = value();
+      char* end = nullptr;
+      o.band = static_cast<int>(std::strtol(text.c_str(), &end, 10));
+      if (text.empty() || *end != '\0' || o.band < 1 || o.band > 1280) {
+        std::printf("--band needs a column count from 1 to 1280\n");
+        return false;
+      }
     } else if (a == "--seed") {
       o.seed = std::strtoull(value().c_str(), nullptr, 0);
     } else if (a == "--memory") {
@@ -243,7 +262,8 @@ struct Running {
 };
 
 const std::set<std::string> kFeatureNames = {"regs", "path",   "mesh",   "census", "refine", "conf",
-                                              "lr",   "median", "errors", "reset",  "sgm"};
+                                              "lr",   "median", "errors", "reset",  "sgm",
+                                              "offset"};
 
 int run_list(const std::string& self, const std::map<std::string, std::string>& flags) {
   auto flag = [&](const char* key) {

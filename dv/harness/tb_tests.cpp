@@ -75,6 +75,7 @@ const NamedRegister kNamedRegisters[] = {
     {"OUTSIDE", 0x02C},       {"CENSUS_COUNT", 0x068},  {"WEIGHT_SHIFT", 0x06C},  {"WEIGHT_TABLE0", 0x070},
     {"WEIGHT_TABLE1", 0x074}, {"WEIGHT_TABLE2", 0x078}, {"WEIGHT_TABLE3", 0x07C}, {"UNIQUENESS", 0x080},
     {"LR_CTRL", 0x084},       {"POST_CTRL", 0x088},     {"CONF_CTRL", 0x08C},     {"SGM_CTRL", 0x090},
+    {"SEARCH_OFFSET", 0x094},
 };
 
 // Offset of a register of kNamedRegisters, 0 for another name
@@ -89,7 +90,7 @@ uint32_t register_offset(const std::string& name) {
 
 std::vector<uint32_t> config_offsets() {
   std::vector<uint32_t> offsets;
-  for (uint32_t offset = 0x020; offset <= tmk::reg::kSgmCtrl; offset += 4) {
+  for (uint32_t offset = 0x020; offset <= tmk::reg::kSearchOffset; offset += 4) {
     offsets.push_back(offset);
   }
   for (uint32_t offset = 0x100; offset <= 0x15C; offset += 4) {
@@ -115,6 +116,10 @@ struct Plan {
 const char kMeshRowUp[] = "rowup";
 const char kMeshUpLeft[] = "upleft";
 const char kMeshFan[] = "fan";
+// The identity moved left by --band source columns, so that output columns 0
+// to band-1 sample left of column 0 and lie outside. Every disparity seen
+// through it shrinks by band, which --disparity-base can make up.
+const char kMeshBand[] = "band";
 
 // A scene that the harness builds itself: random left luma, and a right view
 // that is the left one moved by ndisp-1, so that every pixel from column
@@ -149,6 +154,19 @@ tmk::MeshGrid row_up_mesh(int width, int height, bool left = false) {
     for (int n = 0; n < mesh.nodes_x; ++n) {
       mesh.coords.push_back(1024 * n - (left ? 64 : 0));
       mesh.coords.push_back(1024 * m - 64);
+    }
+  }
+  return mesh;
+}
+
+tmk::MeshGrid band_mesh(int width, int height, int band) {
+  tmk::MeshGrid mesh;
+  mesh.nodes_x = width / 16 + 1;
+  mesh.nodes_y = height / 16 + 1;
+  for (int m = 0; m < mesh.nodes_y; ++m) {
+    for (int n = 0; n < mesh.nodes_x; ++n) {
+      mesh.coords.push_back(1024 * n - 64 * band);
+      mesh.coords.push_back(1024 * m);
     }
   }
   return mesh;
@@ -564,6 +582,7 @@ class Test {
   std::vector<std::pair<int, int>> left_edge_probes(const tmk::Config& config) const;
   FrameFacts frame_facts(const tmk::Config& config, const tmk::FrameResult& model) const;
   void check_invalid_row(const Plan& plan);
+  void check_no_candidate(const Plan& plan);
   void check_gray(const Plan& plan);
   void check_gray_sgm(const Plan& plan);
   void check_top_level(const Plan& plan, const tmk::FrameResult& model);
@@ -623,6 +642,7 @@ class Test {
   bool census_unused_ = false;
   int invalid_rows_checked_ = 0;
   int gray_frames_checked_ = 0;
+  int no_candidate_frames_checked_ = 0;
   int top_level_frames_checked_ = 0;
   int uniqueness_frames_checked_ = 0;
   int weight_frames_checked_ = 0;
@@ -776,11 +796,13 @@ Plan Test::make_plan(int index) {
   plan.scene.kind = kind;
   plan.scene.seed = o_.seed * 1000 + static_cast<uint64_t>(index);
   plan.scene.vertical_shift = o_.vertical_shift;
+  plan.scene.disparity_base = o_.disparity_base;
   // A harness mesh is rendered as identity and replaced after rendering
   bool up_left[2] = {o_.left_mesh == kMeshUpLeft, o_.right_mesh == kMeshUpLeft};
   bool row_up[2] = {o_.left_mesh == kMeshRowUp || up_left[0], o_.right_mesh == kMeshRowUp || up_left[1]};
   bool fan[2] = {o_.left_mesh == kMeshFan, o_.right_mesh == kMeshFan};
-  bool own_mesh[2] = {row_up[0] || fan[0], row_up[1] || fan[1]};
+  bool band[2] = {o_.left_mesh == kMeshBand, o_.right_mesh == kMeshBand};
+  bool own_mesh[2] = {row_up[0] || fan[0] || band[0], row_up[1] || fan[1] || band[1]};
   if ((!own_mesh[0] && !tmk::parse_mesh_kind(o_.left_mesh, plan.scene.left_mesh)) ||
       (!own_mesh[1] && !tmk::parse_mesh_kind(o_.right_mesh, plan.scene.right_mesh))) {
     env_.failures.fail(0, "unknown mesh kind " + o_.left_mesh + " or " + o_.right_mesh);
@@ -799,7 +821,7 @@ Plan Test::make_plan(int index) {
   plan.frame = tmk::render_scene(plan.scene);
   plan.scene_name = tmk::scene_kind_name(kind);
   if (top_scene && !o_.randomize && !o_.vary) {
-    shift_to_top(plan.frame, levels, plan.scene.seed);
+    shift_to_top(plan.frame, levels + o_.disparity_base, plan.scene.seed);
     plan.scene_name = kSceneTop;
   } else if (top_scene) {
     env_.failures.fail(0, "--scene top takes neither --randomize nor --vary");
@@ -823,6 +845,10 @@ Plan Test::make_plan(int index) {
       if (fan[camera]) {
         *meshes[camera] = fan_mesh(width, height);
         plan.mesh_names[camera] = kMeshFan;
+      }
+      if (band[camera]) {
+        *meshes[camera] = band_mesh(width, height, o_.band);
+        plan.mesh_names[camera] = format("%s%d", kMeshBand, o_.band);
       }
     }
   }
@@ -973,9 +999,11 @@ uint64_t Test::frame_limit(const tmk::Config& config) const {
 std::string Test::describe(const Plan& plan) const {
   const tmk::Config& c = plan.config;
   std::string mode = c.sgm_enable ? format(" SGM P1 %u P2 %u", c.sgm_p1, c.sgm_p2) : "";
-  return format("%ux%u ndisp %u scene %s mesh %s/%s%s seed %llu frame %d", c.width, c.height, c.ndisp,
-                plan.scene_name.c_str(), plan.mesh_names[0].c_str(), plan.mesh_names[1].c_str(),
-                mode.c_str(), static_cast<unsigned long long>(o_.seed), plan.index);
+  std::string offset = c.search_offset ? format(" offset %u", c.search_offset) : "";
+  std::string base = plan.scene.disparity_base ? format(" disparity base %d", plan.scene.disparity_base) : "";
+  return format("%ux%u ndisp %u%s scene %s%s mesh %s/%s%s seed %llu frame %d", c.width, c.height, c.ndisp,
+                offset.c_str(), plan.scene_name.c_str(), base.c_str(), plan.mesh_names[0].c_str(),
+                plan.mesh_names[1].c_str(), mode.c_str(), static_cast<unsigned long long>(o_.seed), plan.index);
 }
 
 void Test::reset_and_probe(bool with_port) {
@@ -1242,6 +1270,35 @@ void Test::check_invalid_row(const Plan& plan) {
   }
 }
 
+// Pixels x < o have no candidate, so they must be invalid with confidence 0
+// whatever the scene. Read from memory, independent of the model.
+void Test::check_no_candidate(const Plan& plan) {
+  const tmk::Config& c = plan.config;
+  uint32_t columns = std::min(c.search_offset, c.width);
+  uint32_t wrong = 0;
+  for (uint32_t y = 0; y < c.height; ++y) {
+    for (uint32_t x = 0; x < columns; ++x) {
+      uint16_t disparity = written_disparity(env_.memory, c, x, y);
+      uint8_t confidence = written_confidence(env_.memory, c, x, y);
+      if (disparity == tmk::kInvalidDisparity && confidence == 0) {
+        continue;
+      }
+      if (wrong < 8) {
+        env_.failures.fail(env_.cycle(), format("MISMATCH pixel (%u, %u) of %s has no candidate and must be invalid with "
+                                                "confidence 0, got 0x%04x and %u",
+                                                x, y, describe(plan).c_str(), disparity, confidence));
+      }
+      ++wrong;
+    }
+  }
+  ++no_candidate_frames_checked_;
+  std::printf("RESULT pixels without a candidate (x < %u): %u of %u not invalid with confidence 0\n", c.search_offset,
+              wrong, columns * c.height);
+  if (wrong) {
+    env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels without a candidate are valid or carry a confidence", wrong));
+  }
+}
+
 // The outcome of a uniform gray frame, worked out from the specification's
 // algorithm and read from memory, independent of the model. Every census code
 // is 0 and every weight is w0 = weight(0), so the only nonzero costs are the
@@ -1256,6 +1313,14 @@ void Test::check_invalid_row(const Plan& plan) {
 // pixel with C2 above 0 has confidence 255, every other pixel 0. Neither the
 // left-right check (every dR is 0), the median nor refinement (d1 = 0) changes
 // this outcome.
+// With a search offset o the candidates are o to min(o + D - 1, x), H still
+// never falls as d grows, so d1 = o, and pixels x < o have no candidate and are
+// invalid with confidence 0. C1 = K m1 and C2 = H(o + 2) = K m2 with
+// m1 = max(0, o - lo) and m2 = max(0, o + 2 - lo), so the ratio test fails when
+// 256 m1 >= (256 - r) m2, the margin test when 512 N (m2 - m1) < f cols(x), and
+// a valid pixel has confidence min(255, floor(256 (m2 - m1) / m2) << GAIN). The
+// right view still gives dR = o: Hn(xr + d, d) is 0 from xr = 15 on, and below
+// it rises with d up to d = 15 - xr and is flat beyond, so the lowest level wins.
 void Test::check_gray(const Plan& plan) {
   const tmk::Config& c = plan.config;
   const tmk::StereoFrame& f = plan.frame;
@@ -1282,24 +1347,32 @@ void Test::check_gray(const Plan& plan) {
   bool zero_weight = c.weight_table[0] == 0;
   int64_t radius = tmk::kWindowRadius;
   int64_t last_column = static_cast<int64_t>(c.width) - 1;
+  int64_t offset = c.search_offset;
+  int64_t ratio = c.uniqueness;
   uint32_t invalid = 0;
   uint32_t margin_only = 0;
   uint32_t valid = 0;
   uint32_t wrong = 0;
+  uint32_t no_candidate = 0;
   for (uint32_t y = 0; y < c.height; ++y) {
     for (uint32_t x = 0; x < c.width; ++x) {
       int64_t column = x;
       int64_t first = std::max<int64_t>(0, column - radius);
       int64_t columns = std::min(last_column, column + radius) - first + 1;
-      int64_t left_columns = std::max<int64_t>(0, 2 - first);
-      bool second = x >= 2;
+      int64_t best_columns = std::max<int64_t>(0, offset - first);
+      int64_t left_columns = std::max<int64_t>(0, offset + 2 - first);
+      bool candidate = column >= offset;
+      bool second = column >= offset + 2;
       bool second_zero = zero_weight || left_columns == 0;
-      bool ratio_fails = c.uniqueness != 0 && second && second_zero;
-      bool margin_fails =
-          second && !zero_weight && 512 * int64_t{c.census_count} * left_columns < int64_t{c.margin_floor} * columns;
-      bool fails = ratio_fails || margin_fails;
-      uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
-      uint8_t expected_confidence = !fails && second && !second_zero ? 255 : 0;
+      bool ratio_fails = ratio != 0 && second && (zero_weight || 256 * best_columns >= (256 - ratio) * left_columns);
+      bool margin_fails = second && !zero_weight &&
+                          512 * int64_t{c.census_count} * (left_columns - best_columns) < int64_t{c.margin_floor} * columns;
+      bool fails = !candidate || ratio_fails || margin_fails;
+      uint16_t expected = fails ? tmk::kInvalidDisparity : static_cast<uint16_t>(16 * offset);
+      int64_t quotient = second_zero ? 0 : 256 * (left_columns - best_columns) / left_columns;
+      uint8_t expected_confidence =
+          !fails && second && !second_zero ? static_cast<uint8_t>(std::min<int64_t>(255, quotient << c.conf_gain)) : 0;
+      no_candidate += !candidate;
       uint16_t disparity = written_disparity(env_.memory, c, x, y);
       uint8_t confidence = written_confidence(env_.memory, c, x, y);
       if (disparity == expected && (!with_confidence || confidence == expected_confidence)) {
@@ -1317,10 +1390,10 @@ void Test::check_gray(const Plan& plan) {
     }
   }
   ++gray_frames_checked_;
-  std::printf("RESULT gray frame at uniqueness ratio %u floor %u: %u pixels invalid (%u by the margin test alone) and "
-              "%u valid at disparity 0 as the algorithm gives, %u differ%s\n",
-              c.uniqueness, c.margin_floor, invalid, margin_only, valid, wrong,
-              with_confidence ? ", confidences compared too" : "");
+  std::printf("RESULT gray frame at uniqueness ratio %u floor %u offset %u: %u pixels invalid (%u without a candidate, "
+              "%u by the margin test alone) and %u valid at disparity %u as the algorithm gives, %u differ%s\n",
+              c.uniqueness, c.margin_floor, c.search_offset, invalid, no_candidate, margin_only, valid, c.search_offset,
+              wrong, with_confidence ? ", confidences compared too" : "");
   if (wrong) {
     env_.failures.fail(env_.cycle(), format("MISMATCH %u pixels of the gray frame differ from the specification", wrong));
   }
@@ -1342,6 +1415,12 @@ void Test::check_gray(const Plan& plan) {
 // confidence 255, every other pixel 0. The right view takes dR = 0 from
 // S(xr, y, 0) = 0, so the left-right check passes, and neither the median nor
 // refinement changes a disparity of 0.
+// With a search offset o every window cost of a pixel x < o is N, so paths 0
+// and 1 carry the same L at every level there and restart from C at the first
+// column x >= o that they reach, and paths 2 and 3 stay 0 at every candidate.
+// S(x, y, o + k) is then the sum above at column x - o and level k, so d1 = o,
+// C2 = S(x, y, o + 2) from the formula at x - o, dR = o, and pixels x < o have no
+// candidate.
 void Test::check_gray_sgm(const Plan& plan) {
   const tmk::Config& c = plan.config;
   bool with_confidence = o_.compare == "all";
@@ -1354,15 +1433,18 @@ void Test::check_gray_sgm(const Plan& plan) {
   uint32_t second_costs[3] = {0, 0, 0};
   int64_t lowest = INT64_MAX;
   int64_t highest = -1;
+  int64_t offset = c.search_offset;
   for (uint32_t y = 0; y < c.height; ++y) {
     for (uint32_t x = 0; x < c.width; ++x) {
-      bool second = x >= 2;
-      int64_t start = std::max<int64_t>(0, static_cast<int64_t>(x) - static_cast<int64_t>(y));
+      int64_t column = static_cast<int64_t>(x) - offset;
+      bool candidate = column >= 0;
+      bool second = column >= 2;
+      int64_t start = std::max<int64_t>(0, column - static_cast<int64_t>(y));
       int64_t second_cost = std::min(cap, 2 * step) + std::min(cap, std::max<int64_t>(0, 2 - start) * step);
       bool ratio_fails = c.uniqueness != 0 && second && second_cost == 0;
       bool margin_fails = second && second_cost < int64_t{c.margin_floor};
-      bool fails = ratio_fails || margin_fails;
-      uint16_t expected = fails ? tmk::kInvalidDisparity : 0;
+      bool fails = !candidate || ratio_fails || margin_fails;
+      uint16_t expected = fails ? tmk::kInvalidDisparity : static_cast<uint16_t>(16 * offset);
       uint8_t expected_confidence = !fails && second && second_cost > 0 ? 255 : 0;
       if (second) {
         ++second_costs[std::min<int64_t>(start, 2)];
@@ -1388,10 +1470,11 @@ void Test::check_gray_sgm(const Plan& plan) {
     }
   }
   ++gray_frames_checked_;
-  std::printf("RESULT gray frame in SGM mode (P1 %u, P2 %u, N %u) at uniqueness ratio %u floor %u: C2 from %lld to %lld "
+  std::printf("RESULT gray frame in SGM mode (P1 %u, P2 %u, N %u, offset %u) at uniqueness ratio %u floor %u: C2 from %lld to %lld "
               "(path 1 starting at column x, x-1 and x-2 or before: %u, %u and %u pixels), %u pixels invalid (%u by the "
               "margin test alone) and %u valid at disparity 0 as the algorithm gives, %u differ%s\n",
-              c.sgm_p1, c.sgm_p2, c.census_count, c.uniqueness, c.margin_floor, static_cast<long long>(lowest),
+              c.sgm_p1, c.sgm_p2, c.census_count, c.search_offset, c.uniqueness, c.margin_floor,
+              static_cast<long long>(lowest),
               static_cast<long long>(highest), second_costs[0], second_costs[1], second_costs[2], invalid, margin_only,
               valid, wrong, with_confidence ? ", confidences compared too" : "");
   if (wrong) {
@@ -1746,6 +1829,9 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   if (o_.expect_invalid_row >= 0) {
     check_invalid_row(plan);
   }
+  if (plan.config.search_offset > 0) {
+    check_no_candidate(plan);
+  }
   if (o_.expect_gray) {
     check_gray(plan);
   }
@@ -1789,10 +1875,10 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
   }
 }
 
-// Output pixels whose winner is the top level D-1, valid in the model's output
-// and therefore compared with the block's
+// Output pixels whose winner is the top level o + D - 1, valid in the model's
+// output and therefore compared with the block's
 void Test::check_top_level(const Plan& plan, const tmk::FrameResult& model) {
-  int top = static_cast<int>(plan.config.ndisp) - 1;
+  int top = static_cast<int>(plan.config.search_offset + plan.config.ndisp) - 1;
   uint32_t winners = 0;
   uint32_t kept = 0;
   for (size_t i = 0; i < model.winner.size(); ++i) {
@@ -1803,19 +1889,20 @@ void Test::check_top_level(const Plan& plan, const tmk::FrameResult& model) {
     kept += model.disparity[i] != tmk::kInvalidDisparity;
   }
   std::printf("RESULT top level %d: winner of %u pixels, %u of them valid at the output\n", top, winners, kept);
-  expect(kept > 0, format("cover: no valid output pixel of %s has its winner at ndisp-1 = %d", describe(plan).c_str(),
+  expect(kept > 0, format("cover: no valid output pixel of %s has its winner at o + ndisp - 1 = %d", describe(plan).c_str(),
                           top));
   ++top_level_frames_checked_;
 }
 
-// Pixels whose candidates stop short of D-1 because they would reach left of
-// column 0. The model keeps their sums over every level, so the harness can
-// tell whether a candidate beyond dmax would have won.
+// Pixels with candidates that stop short of o + D - 1 because they would reach
+// left of column 0. The model keeps their sums over the whole window, so the
+// harness can tell whether a candidate beyond dmax would have won.
 std::vector<std::pair<int, int>> Test::left_edge_probes(const tmk::Config& c) const {
   std::vector<std::pair<int, int>> pixels;
-  int columns = std::min<int>(static_cast<int>(c.width), static_cast<int>(c.ndisp) - 1);
+  int first = static_cast<int>(c.search_offset);
+  int columns = std::min<int>(static_cast<int>(c.width), first + static_cast<int>(c.ndisp) - 1);
   for (int y = 0; y < static_cast<int>(c.height); ++y) {
-    for (int x = 0; x < columns; ++x) {
+    for (int x = first; x < columns; ++x) {
       pixels.push_back({x, y});
     }
   }
@@ -1828,10 +1915,12 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
   facts.lr = c.lr_enable;
   facts.median = c.median_enable;
   facts.outside_invalid = c.outside_policy != 0;
+  // Window ends, o and o + D - 1
+  int offset = static_cast<int>(c.search_offset);
   int top = static_cast<int>(c.ndisp) - 1;
   for (size_t i = 0; i < model.winner.size(); ++i) {
-    facts.refine_at_zero |= c.refine_enable && model.winner[i] == 0;
-    facts.refine_at_top |= c.refine_enable && model.winner[i] == top;
+    facts.refine_at_zero |= c.refine_enable && model.winner[i] == offset;
+    facts.refine_at_top |= c.refine_enable && model.winner[i] == offset + top;
     facts.outside |= model.left_outside[i] || model.right_outside[i];
     facts.unique_tie_fail |= c.uniqueness != 0 && model.second_exists[i] && model.unique_fail[i] &&
                              model.best_cost[i] == model.second_cost[i];
@@ -1846,11 +1935,15 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
                          model.left_u[i] == model.left_u[0] && model.left_v[i] == model.left_v[0];
   }
 
-  // A level beyond dmax with a lower sum than the winner's
+  // A level beyond dmax with a lower sum than the winner's, by window index
   for (const tmk::Probe& probe : model.probes) {
     int winner = model.winner[model.index(probe.x, probe.y)];
-    for (int d = probe.x + 1; d <= top && !facts.left_edge_win; ++d) {
-      facts.left_edge_win = probe.horizontal[static_cast<size_t>(d)] < probe.horizontal[static_cast<size_t>(winner)];
+    if (winner == tmk::kNoDisparity || probe.horizontal.size() < static_cast<size_t>(top + 1)) {
+      continue;
+    }
+    int index = winner - offset;
+    for (int k = probe.x - offset + 1; k <= top && !facts.left_edge_win; ++k) {
+      facts.left_edge_win = probe.horizontal[static_cast<size_t>(k)] < probe.horizontal[static_cast<size_t>(index)];
     }
   }
   return facts;
@@ -1963,16 +2056,20 @@ void Test::trace(const Plan& plan, const tmk::FrameResult& model, const std::vec
     }
     std::printf("       likely stage: %s\n", stage.c_str());
 
+    // Probe entries are window indices k of disparities o + k
+    int offset = static_cast<int>(c.search_offset);
     for (const tmk::Probe& probe : probed.probes) {
-      if (probe.x != x || probe.y != y || probe.horizontal.empty()) {
+      if (probe.x != x || probe.y != y || probe.horizontal.empty() || d1 == tmk::kNoDisparity) {
         continue;
       }
-      int other = std::min<int>((got + 8) / 16, static_cast<int>(probe.horizontal.size()) - 1);
+      int last = static_cast<int>(probe.horizontal.size()) - 1;
+      int k1 = std::min(std::max(d1 - offset, 0), last);
+      int other = std::min(std::max((got + 8) / 16 - offset, 0), last);
       const char* sum = c.sgm_enable ? "S" : "H";
-      std::string vertical = probe.vertical.empty() ? "" : format(", V(d1) %u", probe.vertical[d1]);
-      std::printf("       %s(d1=%d) %llu, %s(%d) %llu%s, C(d1) %u\n", sum, d1,
-                  static_cast<unsigned long long>(probe.horizontal[d1]), sum, other,
-                  static_cast<unsigned long long>(probe.horizontal[other]), vertical.c_str(), probe.cost[d1]);
+      std::string vertical = probe.vertical.empty() ? "" : format(", V(d1) %u", probe.vertical[k1]);
+      std::printf("       %s(d1=%d) %llu, %s(%d) %llu%s, C(d1) %u\n", sum, offset + k1,
+                  static_cast<unsigned long long>(probe.horizontal[k1]), sum, offset + other,
+                  static_cast<unsigned long long>(probe.horizontal[other]), vertical.c_str(), probe.cost[k1]);
     }
   }
 }
@@ -2012,14 +2109,30 @@ void Test::measure_accuracy(const Plan& plan, const tmk::FrameResult& model, con
               counts[2].bad_percent(), counts[2].invalid_percent());
 }
 
+// The limits are the specification's for offset 0. At an offset the frames must
+// still be the scene set rendered with that disparity base, and the figures are
+// reported beside the limits without failing on them.
 void Test::check_accuracy() {
-  std::printf("RESULT accuracy of the accuracy scene set, percent of the non-occluded pixels:\n");
+  int offset = accuracy_.offset();
+  std::printf("RESULT accuracy of the accuracy scene set at offset %d, percent of the non-occluded pixels:\n", offset);
   accuracy_.print();
-  std::vector<std::string> failures = accuracy_.check(0);
+  std::vector<std::string> failures = offset == 0 ? accuracy_.check(0) : accuracy_.check_frames();
   for (const std::string& failure : failures) {
     expect(false, "accuracy: " + failure);
   }
-  std::printf("accuracy target: %s\n", failures.empty() ? "met" : "missed");
+  if (offset == 0) {
+    std::printf("accuracy target: %s\n", failures.empty() ? "met" : "missed");
+    return;
+  }
+  std::vector<tmk::AccuracyCount> pooled = accuracy_.pooled();
+  std::vector<std::string> beyond = accuracy_.check_limits(0);
+  std::printf("RESULT accuracy at offset %d, reported only: block %.2f%% bad (limit %.1f%% at offset 0), double model "
+              "%.2f%% bad, block %.2f%% and double model %.2f%% invalid\n",
+              offset, pooled[0].bad_percent(), tmk::kAccuracyBadLimit, pooled[2].bad_percent(),
+              pooled[0].invalid_percent(), pooled[2].invalid_percent());
+  for (const std::string& text : beyond) {
+    std::printf("accuracy at offset %d, beside the limits of offset 0: %s\n", offset, text.c_str());
+  }
 }
 
 void Test::arm_errors(const Plan& plan, uint32_t& expected_cause) {
@@ -2517,6 +2630,8 @@ void Test::scenario_reset() {
     uint32_t sgm_ctrl = env_.read(tmk::reg::kSgmCtrl);
     expect(sgm_ctrl == tmk::kSgmCtrlReset,
            format("SGM_CTRL 0x%08x after reset, expected 0x%08x", sgm_ctrl, tmk::kSgmCtrlReset));
+    uint32_t search_offset = env_.read(tmk::reg::kSearchOffset);
+    expect(search_offset == 0, format("SEARCH_OFFSET 0x%08x after reset, expected 0", search_offset));
     env_.write(tmk::reg::kIntEnable, kIntDone);
     seq_ = 0;
 
@@ -2601,7 +2716,7 @@ void Test::scenario_regs() {
   }
 
   // Offsets outside the map
-  const uint32_t holes[] = {0x01C, 0x094, 0x0FC, 0x160, 0x1FC, 0x224, 0x23C, 0x264, 0x300, 0x800, 0xFFC};
+  const uint32_t holes[] = {0x01C, 0x098, 0x0FC, 0x160, 0x1FC, 0x224, 0x23C, 0x264, 0x300, 0x800, 0xFFC};
   for (uint32_t offset : holes) {
     bool error = false;
     uint32_t value = env_.read(offset, &error);
@@ -2683,6 +2798,14 @@ void Test::scenario_config_checks() {
       {"census point 0 DX -4", [](tmk::Config& c) { c.census_dx[0] = -4; }},
       {"last census point DY 4", [](tmk::Config& c) { c.census_dy[c.census_count - 1] = 4; }},
       {"census point 23 DX 7 with N 6 (legal)", [](tmk::Config& c) { c.census_dx[23] = 7; }},
+      {"search offset one above 256 - NDISP", [](tmk::Config& c) { c.search_offset = 257 - c.ndisp; }},
+      {"search offset 255", [](tmk::Config& c) { c.search_offset = 255; }},
+      {"NDISP 144 with offset 120 (checks 2 and 12)",
+       [](tmk::Config& c) {
+         c.ndisp = 144;
+         c.search_offset = 120;
+       }},
+      {"search offset 256 - NDISP (legal)", [](tmk::Config& c) { c.search_offset = 256 - c.ndisp; }},
   };
   for (const Variant& variant : variants) {
     tmk::Config config = base.config;

@@ -20,6 +20,10 @@ struct Options {
   std::string left_mesh = "identity";
   std::string right_mesh = "identity";
   double vertical_shift = 40.0;
+  // Levels added to every true disparity of the rendered scenes
+  int disparity_base = 0;
+  // Source columns by which the band mesh moves the identity left
+  int band = 20;
   uint64_t seed = 1;
   std::string memory = "random";
   std::vector<std::string> errors;
