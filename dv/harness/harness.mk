@@ -9,7 +9,7 @@ HARNESS_JOBS  ?= $(or $(TEST_JOBS),2)
 HARNESS_BUILD_JOBS ?= $(or $(BUILD_JOBS),4)
 HARNESS_ONLY  ?=
 # Tests that start first, the longest first
-HARNESS_FIRST := accuracy_320x240_d64,mesh_throughput_vertical,path_throughput_identity,sgm_throughput_vertical,sgm_throughput_identity,path_1280x48_d128_random,random_draw_108_w320_d128,random_draw_107
+HARNESS_FIRST := accuracy_320x240_d64,offset_accuracy_o128,offset_throughput_vertical,offset_throughput_identity,mesh_throughput_vertical,path_throughput_identity,sgm_throughput_vertical,sgm_throughput_identity,path_1280x48_d128_random,random_draw_108_w320_d128,random_draw_107
 VERILATOR     ?= verilator
 
 HARNESS_SV    := dv/harness/tmk_tb.sv dv/harness/tmk_tb_cover.sv
@@ -31,7 +31,7 @@ HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_BUILD_JOBS) --threads 1 \
 	-CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: harness test-top full-frame full-frame-sgm
+.PHONY: harness test-top full-frame full-frame-sgm full-frame-offset
 
 harness: $(HARNESS_BIN)
 
@@ -60,3 +60,7 @@ full-frame: $(HARNESS_BIN)
 
 full-frame-sgm: $(HARNESS_BIN)
 	$(HARNESS_BIN) --name full_frame_sgm $(FULL_FRAME_ARGS) --set SGM_CTRL=0x00020001
+
+# One full-size frame at o = 128 on a scene whose disparities run from 128 to 255
+full-frame-offset: $(HARNESS_BIN)
+	$(HARNESS_BIN) --name full_frame_offset $(FULL_FRAME_ARGS) --disparity-base 128 --set SEARCH_OFFSET=128
