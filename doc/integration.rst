@@ -1113,15 +1113,38 @@ its commit.
        alone from the saved global route with four threads, stopped at
        14.4 GB, 10% into its first iteration with 12.8 GB in use
 
-In every detailed routing of a path the router's memory grew by about 1 GB
-for each percent of the first iteration, from 2.8 GB when it began, so one run
-would take several times the 23 GB of our build machine, where the other
-units with macros (``tmk_lbuf`` with 104, ``tmk_tcache_data`` with 16) were
-routed. We have not found which part of the path layout drives it. The wide
-read and write buses of the path memory, 20 macros of 256 bits each read
-through one multiplexer and written from one register, spread over a die of
-about 390 um on a side, are the first suspect, and a floorplan of the macros by
-hand around that logic, as ``tmk_lbuf`` has, is the next step.
+   * - Path 1 (3b09fc8)
+     - macros by hand in two back-to-back pairs of columns, 24 um channels,
+       die 210 by 580 um
+     - global routing without overflow in 241 s (1.32 m of wire), setup
+       +476.0 ps at WC after the clock tree on estimated wires; detailed
+       routing with four threads killed by the kernel's memory killer at
+       16.8 GB, 60% into its first iteration, while other builds ran; rerun
+       from the saved global route with two threads, first iteration complete
+       after 57 minutes at a peak of 19.2 GB with 17,583 violations, stopped
+       at the start of the second iteration to free the machine
+
+In the earlier detailed routings of a path the router's memory grew by about
+1 GB for each percent of the first iteration, from 2.8 GB when it began, so
+one run would have taken several times the 23 GB of our build machine.
+
+We looked at where the macro placer had put the 25 macros of path 1 (4 um
+halo, on fdc484e). A 256x256 macro has 523 pins at a 0.144 um pitch on one
+84 um edge, on M4. Of the 20 path macros, 14 had that edge 8 um from the body
+of the next macro (twice the halo), facing 166 tracks of M5 for 523 nets,
+and the other six had 24.6 to 259.6 um in front of it. Every net of that edge had to
+turn in the gap, which global routing, counting capacity per tile, did not
+see. We therefore placed the macros by hand, as ``tmk_lbuf`` has them
+(``syn/pnr/tmk_sgm_path_macros.tcl``): four columns of five macros in two
+back-to-back pairs, every pin edge facing a 24 um channel that runs the full
+height of the core, and the five minimum macros in a row above. With that
+floorplan the first iteration of detailed routing completes, its memory
+levels off at about 19 GB, and the violations lie mostly on M2 among the
+cells of the channels (5,449 end-of-line keep-out, 1,314 shorts), as in the
+third attempt of ``tmk_lbuf``, which needed four more iterations and about
+20 GB alone on the machine with six threads to close. The next run of a path
+is therefore the whole detailed routing from the saved global route, alone on
+the machine.
 
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
