@@ -3,8 +3,9 @@
 Temuka-SDE is a stereo depth engine IP in SystemVerilog. It reads a left and a
 right 1280x800 YUV 4:2:0 frame over AXI4, rectifies both through a mesh per
 camera, matches them with census costs aggregated under adaptive colour weights
-over a 31-pixel window in two passes, and writes a 7.4 fixed-point disparity
-plane (128 levels) and an 8-bit confidence plane back over AXI4. Software
+over a 31-pixel window in two passes, and writes an 8.4 fixed-point disparity
+plane (128 levels, placed anywhere in a range of 256 by a search offset) and an
+8-bit confidence plane back over AXI4. Software
 programs it through APB4 registers. The engine evaluates 16 disparities a cycle,
 so a pixel at 128 levels takes 8 cycles, aimed at 400 MHz on ASAP7.
 
@@ -21,11 +22,17 @@ these units only instantiates and wires. On the tree of 1.0,
 version at 6d48f11.
 
 This tree adds semi-global matching over four paths as a selectable mode (SGM
-mode), and the `ID` register reads 0x544D4B11 (version 1.1). The mode is built,
-tested against the model and closed in coverage, mutants, proofs and synthesis,
-but its three upper path units miss the layout check of `make pnr`, because
-their detailed routing needs more memory than the build machine has (see the
-known issues).
+mode, version 1.1). The mode is built, tested against the model and closed in
+coverage, mutants, proofs and synthesis, but its three upper path units miss
+the layout check of `make pnr`, because their detailed routing has not finished
+within the memory and time of the build machine (see the known issues).
+
+It also adds a programmable search offset (version 1.2, `ID` 0x544D4B12):
+`SEARCH_OFFSET` moves the window of up to 128 evaluated disparities anywhere
+in a range of 256, and the disparity plane widens to 8.4 fixed point. With the
+offset at 0 every output is that of version 1.1. The offset is specified,
+modelled, built and tested against the model, but its closure is not complete
+(see the known issues).
 
 ```
           APB4                                     AXI4 AR/R                AXI4 AW/W/B
@@ -88,6 +95,12 @@ fixed-point reference model in `dv/model`.
   through an exact decomposition of the path minimum, so the mode keeps one
   group a cycle at 128 levels. In ASW mode `tmk_sgm` passes the aggregated
   costs through.
+- A search offset, chosen per frame by `SEARCH_OFFSET`: the candidates of a
+  pixel are `o + k` for `k` below `NDISP`, up to disparity 255. The right codes
+  pass through a delay of `o` column steps on three SRAM macros in `tmk_vagg`
+  (bypassed at 0), the right invalid flag through a delay of its own in
+  `tmk_cwgt`, and `tmk_sel` and `tmk_post` work on whole disparities, so the
+  rate stays one group a cycle at 128 levels at every offset.
 - Skid buffers between the units (`tmk_top_read_skid` and
   `tmk_top_packet_skid`) and a registered abort keep every combinational path
   from an input to an output inside one unit.
