@@ -5,19 +5,21 @@ module tmk_post_lr_equiv
 #(
     parameter int unsigned Depth = TmkDefaultCfg.HistoryDepth
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           frame_start_i,
-    input logic                           frame_abort_i,
-    input coord_t                         width_i,
-    input coord_t                         height_i,
-    input logic                           lr_enable_i,
-    input logic           [DispWidth-1:0] lr_threshold_i,
-    input tmk_left_res_t                  left_i,
-    input logic                           left_valid_i,
-    input tmk_right_res_t                 right_i,
-    input logic                           right_valid_i,
-    input logic                           ready_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   frame_start_i,
+    input logic                                   frame_abort_i,
+    input coord_t                                 width_i,
+    input coord_t                                 height_i,
+    input logic           [          DispWidth:0] ndisp_i,
+    input logic           [SearchOffsetWidth-1:0] offset_i,
+    input logic                                   lr_enable_i,
+    input logic           [        DispWidth-1:0] lr_threshold_i,
+    input tmk_left_res_t                          left_i,
+    input logic                                   left_valid_i,
+    input tmk_right_res_t                         right_i,
+    input logic                                   right_valid_i,
+    input logic                                   ready_i
 );
 
   typedef struct packed {
@@ -44,6 +46,8 @@ module tmk_post_lr_equiv
       .drop_i        (frame_abort_i),
       .width_i       (width_i),
       .height_i      (height_i),
+      .ndisp_i       (ndisp_i),
+      .offset_i      (offset_i),
       .lr_enable_i   (lr_enable_i),
       .lr_threshold_i(lr_threshold_i),
       .left_i        (left_i),
@@ -71,6 +75,8 @@ module tmk_post_lr_equiv
       .drop_i        (frame_abort_i),
       .width_i       (width_i),
       .height_i      (height_i),
+      .ndisp_i       (ndisp_i),
+      .offset_i      (offset_i),
       .lr_enable_i   (lr_enable_i),
       .lr_threshold_i(lr_threshold_i),
       .left_i        (left_i),
@@ -156,6 +162,8 @@ module tmk_post_lr_equiv
     end
     assert (u_original.right_count_q == u_mutant.right_count_q);
     assert (u_original.left_count_q == u_mutant.left_count_q);
+    assert (u_original.base_q == u_mutant.base_q);
+    assert (u_original.right_x_q == u_mutant.right_x_q);
     assert (u_original.y_q == u_mutant.y_q);
     assert (u_original.out_valid_q == u_mutant.out_valid_q);
     assert (u_original.u_delay.write_q == u_mutant.u_delay.write_q);
