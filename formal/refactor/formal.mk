@@ -27,6 +27,7 @@ REFACTOR_HEAD_tmk_tcache := $(RELEASE_1_0)
 # through formal/refactor/<unit>_asw.sv, which takes the frame configuration of
 # 1.0 and holds the fields added after it at 0.
 ASW_UNITS := tmk_vagg tmk_hagg tmk_sel tmk_tcache
+ASW_RUNS_tmk_vagg := tmk_vagg_asw tmk_vagg_lane_asw
 ASW_RUNS_tmk_tcache := tmk_tcache_asw tmk_tcache_right_asw
 
 # $(call refactor_eqy,TARGET,DIR,GATE,RUNS) writes each RUNS.eqy into DIR with
