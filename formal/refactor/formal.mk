@@ -22,6 +22,12 @@ REFACTOR_HEAD_tmk_top := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_sel := $(RELEASE_1_0)
 REFACTOR_HEAD_tmk_tcache := $(RELEASE_1_0)
 
+# The search offset then widened tmk_frame_cfg_t too, and tmk_sgm_left and
+# tmk_sgm_path, the black boxes of tmk_sgm.eqy, take the whole frame
+# configuration. So tmk_sgm is proved on the last tree before that, whose
+# tmk_sgm, tmk_sgm_in and tmk_sgm_out are those of this tree.
+REFACTOR_HEAD_tmk_sgm := 35a2389
+
 # Units of the working tree with the SGM fields and the search offset at 0 (ASW
 # mode, no offset) against release 1.0. Each <unit>_asw.eqy reads the unit
 # through formal/refactor/<unit>_asw.sv, which takes the frame configuration of

@@ -3,9 +3,10 @@
 # tmk_sgm before the move (gold), at the shipping configuration. Both are read
 # with SYNTHESIS defined, so the assertion blocks are left out.
 #
-# tmk_sgm_left and tmk_sgm_path are black boxes in both designs. Their files
-# did not change and the instances keep their names, so each path is a cut
+# tmk_sgm_left and tmk_sgm_path are black boxes in both designs. The move did
+# not touch them and the instances keep their names, so each path is a cut
 # point whose inputs are proved equal and whose outputs are taken as equal.
+# Their own later changes are outside this proof.
 # This also keeps the path RAM wrappers out of the proof. tmk_skid and
 # tmk_credit_fifo are read whole.
 [options]
