@@ -194,10 +194,10 @@ with them on).
 | SGM: `path_16x16_d16` and `sgm_16x16_d16` (P1 2, P2 8) on the whole synthesized netlist | both pass, 0 of 256 pixels differing from the model in each, runs 13 s and 20 s; `sgm_16x16_d128_random` and `sgm_penalty_ends` named in `GLS_TESTS` also pass | pass | `make netlist-test` (netlist of 74a0292, harness of 296b610) |
 | SGM: path-memory access order of the three upper paths | 7 more targets of `make formal` (30 in all, every one passing): three unbounded proofs at 2 columns, 3 rows and 32 levels, three cover searches over 63 steps and a Verilator run of the same checks up to 4 columns and 128 levels; path 2 with two words a column at 48 levels proved outside `make formal` | every property proved | `make formal` (SGM, the `.ci/run` of e07d52a below), `make formal-sgm-above-words-prove` |
 | SGM: ASW mode of this tree against release 1.0 | `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both tile caches with the SGM fields at 0 proved equivalent to their versions at 7ac69c5, the split units of 1.0 (read at 7ac69c5) to 6d48f11, and the split `tmk_sgm` to 379369f, in 20 min 37 s | every proof passes | `make formal-asw`, `make formal-refactor` (b964797) |
-| Offset: steady-state cycles per output pixel, 128 levels at `SEARCH_OFFSET` 128, scenes with disparities from 128 to 255, identity mesh, the memory of the ASW strip | 7.971, whole frame 8.567 | 8.5 | `make test` (`offset_throughput_identity`, 9885953) |
-| Offset: the same with a mesh moving sources up to 40 rows | 7.971, whole frame 8.568 | 10 | `make test` (`offset_throughput_vertical`, 9885953) |
-| Offset: bit-exactness against the fixed-point model in the 31 offset rows of the list (offsets 0 to 240, W at or below the offset, the band of right columns outside the source with the left-right check and the median, gray frames, SGM mode, offset changes with a pending START, abort and reset at offset 128, configuration check 12), and in the offset frames of `unit-agg`, `unit-sel`, `unit-post` and `unit-lbuf` | 0 mismatching pixels, groups and results; every pixel with `x < o` invalid with confidence 0 | 0 | `make test` (9885953) |
-| Offset: accuracy, 320x240, 64 levels, the accuracy scene set rendered with every disparity 128 levels larger, at `SEARCH_OFFSET` 128 and every other register at reset: valid non-occluded pixels more than one level off, non-occluded pixels invalid, strict rate (156,298 non-occluded pixels against 275,217 at offset 0) | block and fixed-point model 4.64% bad, 24.89% invalid, 29.54% strict; double model 4.53%, 25.19%, 29.73% | 6% bad, set by the specification at offset 0 and reported here beside it | `make test` (`offset_accuracy_o128`, 9885953), `make model-accuracy-offset` |
+| Offset: steady-state cycles per output pixel, 128 levels at `SEARCH_OFFSET` 128, scenes with disparities from 128 to 255, identity mesh, the memory of the ASW strip | 7.971, whole frame 8.567 | 8.5 | `make test` (`offset_throughput_identity`, 0da88c1) |
+| Offset: the same with a mesh moving sources up to 40 rows | 7.971, whole frame 8.568 | 10 | `make test` (`offset_throughput_vertical`, 0da88c1) |
+| Offset: bit-exactness against the fixed-point model in the 31 offset rows of the list (offsets 0 to 240, W at or below the offset, the band of right columns outside the source with the left-right check and the median, gray frames, SGM mode, offset changes with a pending START, abort and reset at offset 128, configuration check 12), and in the offset frames of `unit-agg`, `unit-sel`, `unit-post` and `unit-lbuf` | 0 mismatching pixels, groups and results; every pixel with `x < o` invalid with confidence 0 | 0 | `make test` (0da88c1) |
+| Offset: accuracy, 320x240, 64 levels, the accuracy scene set rendered with every disparity 128 levels larger, at `SEARCH_OFFSET` 128 and every other register at reset: valid non-occluded pixels more than one level off, non-occluded pixels invalid, strict rate (156,298 non-occluded pixels against 275,217 at offset 0) | block and fixed-point model 4.64% bad, 24.89% invalid, 29.54% strict; double model 4.53%, 25.19%, 29.73% | 6% bad, set by the specification at offset 0 and reported here beside it | `make test` (`offset_accuracy_o128`, 0da88c1), `make model-accuracy-offset` |
 | Offset: relation test of the model, the right view shifted by s columns and run at o = s against the unshifted scene at 0, s = 1, 16, 17, 64 and 128, both modes | 0 differing pixels in the pixels whose support lies inside the frame in both runs (1,952 to 7,168 pixels a frame) | 0 | `make test` (model tests) |
 | Offset: right-column delay of `tmk_vagg` at 8 entries of 4 bits, every offset from 0 to 7 | every step gets the codes taken o steps before it since the last flush, unbounded (abc pdr, 13 s); covers at o = 1 and 7 within 24 steps; the same checks in Verilator at 8 and at 256 entries of 744 bits | every property proved | `make formal` (`formal-vagg-prove`, `-cover`, `-sim`) |
 | Offset: whole design after synthesis, shipping configuration | 1,548,732 cells and 640,722 distinct, 649,685.3 um2 with the RAM macros; 1,639 s with four jobs beside other builds, timing peak 5.8 GB | none | `make synth` (78682b7) |
