@@ -231,18 +231,18 @@ no layout.
 
 | Unit | Cells | Area (um2) | Utilization | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tmk_regs` | 20,322 | 2,797 | 44.3% | +560.1 | +30.2 | 0 | pass | 74a0292 |
+| `tmk_regs` | 20,322 | 2,797 | 44.3% | +560.1 | +30.2 | 0 | pass | 74a0292, RTL changed since by the search offset, not laid out again |
 | `tmk_rd` | 3,842 | 514 | 44.7% | +1,261.0 | +36.9 | 0 | pass | 1afcc80, unit RTL unchanged since |
 | `tmk_mesh` | 28,285 | 5,531 | 40.9% | +810.0 | +2.2 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_remap` | 12,966 | 1,715 | 40.4% | +997.2 | +33.7 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_tcache_tag` (left cache) | 38,099 | 5,164 | 41.7% | +516.3 | +38.7 | 0 | pass | e58f2aa, unit RTL unchanged since |
 | `tmk_tcache_data` (left cache, with its 16 macros) | 13,694 | 7,542 | 40.9% | +699.9 | +17.4 | 0 | pass | be8f5de |
 | `tmk_tcache_miss` (left cache) | 5,029 | 693 | 41.6% | +583.2 | +40.3 | 0 | pass | be8f5de |
-| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,199 | 1,141 | 35.8% | +910.4 | +26.4 | 0 | pass | 74a0292 |
+| `tmk_vagg_issue` (packet register, group issue, stage registers and column weight sum of `tmk_vagg`) | 7,199 | 1,141 | 35.8% | +910.4 | +26.4 | 0 | pass | 74a0292, RTL changed since by the search offset, not laid out again |
 | `tmk_vagg_out` (rotation to disparity order and output FIFO of `tmk_vagg`) | 13,630 | 2,021 | 40.9% | +808.3 | +35.1 | 0 | pass | 96b89e2 |
 | `tmk_hagg_slot` (input register, window slot control and weight ordering of `tmk_hagg`) | 4,944 | 583 | 42.4% | +971.6 | +47.0 | 0 | pass | 74a0292 |
 | `tmk_hagg_out` (stage registers and output FIFO of `tmk_hagg`) | 17,492 | 2,605 | 42.1% | +983.9 | +24.8 | 0 | pass | 6f722b6 |
-| `tmk_sel_head` (input register and candidate masks of `tmk_sel`) | 3,938 | 470 | 25.7% | +896.8 | +34.6 | 0 | pass | 795b5e4 |
+| `tmk_sel_head` (input register and candidate masks of `tmk_sel`) | 3,938 | 470 | 25.7% | +896.8 | +34.6 | 0 | pass | 795b5e4, RTL changed since by the search offset, not laid out again |
 | `tmk_sel_best` (merge loop stage of `tmk_sel`) | 3,456 | 443 | 42.1% | +1,004.0 | +35.4 | 0 | pass | 795b5e4 |
 | `tmk_sel_output` (left result FIFO, left credit count and output gating of `tmk_sel`) | 4,844 | 687 | 40.2% | +1,201.5 | +45.6 | 0 | pass | 795b5e4 |
 | `tmk_top_read_skid` (read request skids and line-count strobes of `tmk_top`) | 1,459 | 204 | 45.5% | +1,410.4 | +40.6 | 0 | pass | 795b5e4 |
@@ -255,19 +255,19 @@ no layout.
 | `tmk_lbuf` (with its 104 macros), fifth attempt, hold margin of 150 ps at the clock tree | not reached | not reached | 51% | met at the clock tree (no setup violation found) | the repair reported −93.0 ps against its 150 ps target after 64 minutes, on 8,262 endpoints at first (worst −303.2) | not reached | fail (stopped in the hold repair of the clock tree for lack of time) | 6882437 |
 | `tmk_cwgt_census` | 9,830 | 1,278 | 40.3% | +997.2 | +36.8 | 0 | pass | 591bf05, RTL changed since only in an assertion (43cfaf6) |
 | `tmk_cwgt_vweight` | 37,041 | 5,307 | 41.8% | +727.7 | +30.4 | 0 | pass | b1975c0, RTL changed since only in an assertion (43cfaf6) |
-| `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, unit RTL unchanged since |
-| `tmk_vagg_lane` | 39,431 | 5,751 | 41.4% | +200.6 | +37.5 | 0 | pass | b1975c0, unit RTL unchanged since |
+| `tmk_cwgt_hweight` | 22,819 | 2,905 | 39.9% | +715.3 | +48.5 | 0 | pass | b1975c0, RTL changed since by the search offset, not laid out again |
+| `tmk_vagg_lane` | 39,431 | 5,751 | 41.4% | +200.6 | +37.5 | 0 | pass | b1975c0, RTL changed since by the search offset, not laid out again |
 | `tmk_hagg_lane` | 28,189 | 4,019 | 40.6% | +499.1 | +46.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_hagg_lane` with one group (total-weight lane of `tmk_hagg`) | 10,031 | 1,416 | 40.8% | +1,064.8 | +45.6 | 0 | pass | b1975c0, unit RTL unchanged since |
-| `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, unit RTL unchanged since |
+| `tmk_post_lr` (with `tmk_post_delay` and its macro) | 12,249 | 2,194 | 40.6% | +524.0 | +27.2 | 0 | pass | 5fb8fbc, RTL changed since by the search offset, not laid out again |
 | `tmk_post_median` (with its 10 macros), first attempt | 6,837 | 4,589 | 40.5% | +1,041.6 | −7.2 | 0 | fail (hold) | 94281d2 |
 | `tmk_post_median` (with its 10 macros), second attempt | 6,914 | 4,594 | 40.6% | +1,042.5 | +6.7 | 0 | pass | 85e7a84, unit RTL unchanged since |
 | `tmk_post_plane` (disparity plane) | 23,455 | 3,339 | 41.0% | +653.6 | +39.2 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_post_write` | 1,465 | 150 | 53.3% | +1,197.5 | +44.4 | 0 | pass | ea7328a, unit RTL unchanged since |
 | `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, unit RTL unchanged since |
-| `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, unit RTL unchanged since |
+| `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, RTL changed since by the search offset, not laid out again |
+| `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, RTL changed since by the search offset, not laid out again |
 | `tmk_sgm_left` (left path of `tmk_sgm`) | 12,916 | 2,087 | 41.3% | +339.2 | +26.3 | 0 | pass | 379369f, RTL changed since only in an assertion |
 | `tmk_sgm_in` (input register, cost extraction and group take of `tmk_sgm`) | 600 | 82 | 37.1% | +1,327.6 | +44.2 | 0 | pass | 74a0292 |
 | `tmk_sgm_out` (ASW skid buffer, side fields, sum and output FIFO of `tmk_sgm`) | 18,166 | 2,609 | 42.5% | +809.1 | +28.5 | 0 | pass | ae5ed60, RTL changed since only in an assertion |
@@ -294,13 +294,13 @@ passing layout, are counted there by the outlines of their macros alone.
 
 ## Known issues
 
-- The three upper paths of `tmk_sgm` (`tmk_sgm_path1` to `tmk_sgm_path3`, each with 25 macros) miss the layout check of `make pnr` after two or more attempts each, and this tree lists the miss. With a 4 um macro halo all three route globally without overflow and meet setup after the clock tree on estimated wires (paths 1 and 2 +615.7 and +604.5 ps with hold repaired there, path 3 +148.4 ps with hold at −68.6 ps), but their detailed routing grows by about 1 GB of memory for each percent of its first iteration and cannot finish in the 23 GB of the build machine (path 3 killed at 23.0 GB at 20%, path 1 stopped at 14.4 GB at 10%). The cause was not found; a floorplan of the path macros by hand is the next step. `tmk_sgm_in`, `tmk_sgm_left` and `tmk_sgm_out` pass, and the whole-block area sum counts each path by its macro outlines only (integration guide, sections "Layout runs" and "Layout area").
+- The three upper paths of `tmk_sgm` (`tmk_sgm_path1` to `tmk_sgm_path3`, each with 25 macros) miss the layout check of `make pnr`. With the macro placer's floorplan, 14 of the 20 path macros of path 1 had their 523-pin edge 8 um from the next macro, and detailed routing grew by about 1 GB of memory for each percent of its first iteration (path 3 killed at 23.0 GB at 20%, path 1 stopped at 14.4 GB at 10%). With the macros placed by hand in column pairs with a 24 um channel on every pin edge (`syn/pnr/tmk_sgm_path_macros.tcl`), path 1 routes globally without overflow, meets setup after the clock tree (+476.0 ps at WC on estimated wires), and completes the first iteration of detailed routing at a peak of 19.2 GB with 17,583 violations, mostly on M2 among the cells of the channels. That run was stopped at the start of the second iteration to free the machine, so the whole detailed routing, alone on the machine, and paths 2 and 3 on the new floorplan remain to be run. `tmk_sgm_in`, `tmk_sgm_left` and `tmk_sgm_out` pass, and the whole-block area sum counts each path by its macro outlines only (integration guide, sections "Layout runs" and "Layout area").
 - The penalties of SGM mode were chosen by the rule of the test plan, but no pair of the grid meets 6% in every group of the tuning scene set. The chosen pair, P1 0 and P2 2, has 6.59% in its worst group, lies in a corner of the grid and gives no smoothness penalty for a step of one level. On the accuracy scene set the fixed-point model meets the limit with 4.85%, with 27.93% of the non-occluded pixels invalid against 21.52% in ASW mode. That figure is the model's, and the accuracy scenes were not run through the block in SGM mode, whose SGM rows match the model on every pixel (test plan, section "SGM penalties").
 - The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
 - Below 8 groups a pixel in SGM mode takes about 6.9 cycles at 1 group, 7.9 at 2, 4 and 6, and 8.9 at 3, 5 and 7, because a path memory moves one word every two cycles. Only 128 levels has a throughput target.
 - The SGM proofs run at 2 columns and 3 rows with the shipping depth of four words a column, because `tmk_sgm_path` elaborates only at 128 levels, and the proof of two words a column at 48 levels runs outside `make formal` (test plan, section "Formal proofs").
 - The SGM rows of the list also passed 1,459 runs on fresh seeds with no mismatch or assertion, but two expectations of their rows hold only at the listed seeds: a write burst split at a 4 KB boundary under `--layout page` was missed on 11 of 50 seeds of `sgm_random_draw_302` (and on 3 of 12 of the ASW row `random_draw_103`), and a pixel failing the margin test alone on 4 of 20 seeds of `sgm_uniqueness_margin_d48` (test plan, section "SGM mode").
-- Of the twelve SGM mutant rows, m075 and m080 are killed only by assertions of the design. m082 to m084, on the SGM selects of `tmk_vagg_issue` and `tmk_hagg_slot`, are killed in the first frame of `unit-agg`, which runs in ASW mode, so they show that the selects are in place but not the value forced in SGM mode (test plan, section "Mutants"). The SGM frames of `unit-sel` also drive path sums that no census cost volume produces, beside realistic ones.
+- Of the twelve SGM mutant rows, m075 and m080 are killed only by assertions of the design. m082 to m084, on the SGM selects of `tmk_vagg_issue` and `tmk_hagg_slot`, are killed in the first frame of `unit-agg`, which runs in ASW mode, so they show that the selects are in place. The value forced in SGM mode has its own row, m085 on `SgmCentreWeight` in `tmk_pkg`, which only SGM frames kill (`sgm_full_rate` of `unit-agg` and the top-level row `sgm_16x16_d16`), and the operators of the draw can only zero that constant, not move its centre row (test plan, section "Mutants"). The SGM frames of `unit-sel` also drive path sums that no census cost volume produces, beside realistic ones.
 
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
 - Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode added its fields at the low end of the configuration struct, so on this tree the configuration bits of every unit that takes the struct sit 15 places higher, and `make layout-carry` was not run again. `make formal-refactor` now proves the splits on the tree of 1.0 (7ac69c5), and `make formal-asw` proves `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both caches of this tree, with the SGM fields at 0, equivalent to 1.0. `tmk_top` and `tmk_regs` have no such proof, because they differ from 1.0 on purpose (integration guide, section "Layout runs", and test plan, section "Refactoring and layout carry").
