@@ -294,6 +294,11 @@ passing layout, are counted there by the outlines of their macros alone.
 
 ## Known issues
 
+- The search offset is not closed in layout. Its new part `tmk_vagg_delay` (with three 256x256 macros placed by hand, `syn/pnr/tmk_vagg_delay_macros.tcl`) has no passing layout yet, and the parts it changed (`tmk_regs`, `tmk_cwgt_hweight`, `tmk_vagg_issue`, `tmk_vagg_lane`, `tmk_sel_head`, `tmk_sel_finish`, `tmk_sel_ring` and `tmk_post_lr`) were not laid out again, so their rows in the layout table describe their RTL before the offset, and the area sum and the four-instance figures do not yet include the delay (integration guide, section "Layout runs").
+- `make full-frame-offset` (one 1280x800 frame at offset 128) was not completed on this tree.
+- `make formal-asw-tmk_sel` fails: with the offset at 0, `tmk_sel_finish` marks a pixel whose first key is masked invalid on its own and `tmk_sel_ring` ends its row drain at column W - 1, which match release 1.0 only under invariants of the stream that eqy cannot take, so this proof needs a SymbiYosys miter. `formal-asw-tmk_vagg` passes with the lanes cut behind shims of the 1.0 ports and a separate proof of the lane at `right_x = {0, xc}`, which does not cover the sign bit of `right_x`, and the proof of the right-column delay runs at 8 entries, the shipping 256 being checked only in Verilator (test plan, section "Formal proofs").
+- The twelve mutant rows of the offset (m086 to m097) were drawn with one seed but one draw per changed unit, so the split by unit was chosen rather than drawn. m092 (the step count of `tmk_vagg_delay` starting at all ones after a flush) survives and is waived as equivalent by reasoning backed by the unbounded delay proof on the mutated file, and m089, m090, m094 and m097 are killed only by assertions of the design (test plan, section "Mutants").
+- At 16 levels with a nonzero offset `tmk_vagg` takes a column step every two cycles, because the single-port delay needs a read and a write a step, and `tmk_sel` may hold its input at the end of narrow rows while it emits the invalid right results. Only 128 levels has a throughput target.
 - The three upper paths of `tmk_sgm` (`tmk_sgm_path1` to `tmk_sgm_path3`, each with 25 macros) miss the layout check of `make pnr`. With the macro placer's floorplan, 14 of the 20 path macros of path 1 had their 523-pin edge 8 um from the next macro, and detailed routing grew by about 1 GB of memory for each percent of its first iteration (path 3 killed at 23.0 GB at 20%, path 1 stopped at 14.4 GB at 10%). With the macros placed by hand in column pairs with a 24 um channel on every pin edge (`syn/pnr/tmk_sgm_path_macros.tcl`), path 1 routes globally without overflow, meets setup after the clock tree (+476.0 ps at WC on estimated wires), and completes the first iteration of detailed routing at a peak of 19.2 GB with 17,583 violations, mostly on M2 among the cells of the channels. That run was stopped at the start of the second iteration to free the machine, so the whole detailed routing, alone on the machine, and paths 2 and 3 on the new floorplan remain to be run. `tmk_sgm_in`, `tmk_sgm_left` and `tmk_sgm_out` pass, and the whole-block area sum counts each path by its macro outlines only (integration guide, sections "Layout runs" and "Layout area").
 - The penalties of SGM mode were chosen by the rule of the test plan, but no pair of the grid meets 6% in every group of the tuning scene set. The chosen pair, P1 0 and P2 2, has 6.59% in its worst group, lies in a corner of the grid and gives no smoothness penalty for a step of one level. On the accuracy scene set the fixed-point model meets the limit with 4.85%, with 27.93% of the non-occluded pixels invalid against 21.52% in ASW mode. That figure is the model's, and the accuracy scenes were not run through the block in SGM mode, whose SGM rows match the model on every pixel (test plan, section "SGM penalties").
 - The flops of `tmk_sgm` are about 9.5 kbit in the three upper paths alone, against the 5 kbit of the plan, mostly the delay of each path's costs to the common latency of 8 cycles and path 1's held vector (design review, row 17).
