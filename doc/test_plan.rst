@@ -2565,15 +2565,16 @@ and that ``ready`` is never low two cycles in a row outside a reset.
 The proof covers the order of reads and writes in the RAM for every offset of
 its size. The lane write, the masking by position and the rotation of
 ``tmk_vagg`` are checked in ``unit-agg`` only. The run times of the three
-targets are not yet recorded.
+targets in a ``make formal`` run beside other builds were 13 s, 2 s and 1 s.
 
 Throughput and accuracy at an offset
 ------------------------------------
 
 The specification keeps both throughput limits at every search offset, so the
 two strips of `Targets`_ run at ``o = 128`` as well
-(``offset_throughput_identity`` and ``offset_throughput_vertical``). They had
-not been run when this plan was written, so no figure is given.
+(``offset_throughput_identity`` and ``offset_throughput_vertical``) on scenes
+with disparities from 128 to 255. On 0da88c1 they measured 7.971 cycles per
+pixel for both, against limits of 8.5 and 10.
 
 The accuracy limits of the specification hold at ``o = 0``. At ``o = 128`` the
 accuracy scenes are rendered with every disparity 128 levels larger
@@ -2638,8 +2639,8 @@ points below the double model's. The shifted set counts fewer pixels
 match falls left of column 0 is occluded and none left of column 128 counts,
 so the two sets are not the same pixels. ``offset_accuracy_o128`` measures
 the block on the same set and prints the block's rates beside the 6% limit and
-the double model's, but it had not been run when this plan was written, so no
-figure of the block is given.
+the double model's. On 0da88c1 the block equalled the fixed-point model on
+every pixel, with the pooled figures of the table above.
 
 Cover points of the offset
 --------------------------
