@@ -9,7 +9,7 @@ module tmk_gls_cover;
       input int frame_levels, input int lr, input int median, input int refine_low,
       input int refine_high, input int left_edge, input int gray, input int outside,
       input int outside_policy, input int tie_fail, input int margin_fail, input int disparity_page,
-      input int confidence_page);
+      input int confidence_page, input int window_offset);
   endfunction
 
 endmodule

@@ -294,7 +294,8 @@ void Env::cover_frame(const FrameFacts& facts) {
   svSetScope(scope);
   tmk_cover_frame(facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
                   facts.gray_uniform, facts.outside, facts.outside_invalid, facts.unique_tie_fail,
-                  facts.margin_fail_ratio_pass, facts.disparity_page_split, facts.confidence_page_split);
+                  facts.margin_fail_ratio_pass, facts.disparity_page_split, facts.confidence_page_split,
+                  facts.search_offset);
 }
 
 void Env::hang(const std::string& what) {

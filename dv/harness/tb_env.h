@@ -58,6 +58,7 @@ struct FrameFacts {
   bool margin_fail_ratio_pass = false;
   bool disparity_page_split = false;
   bool confidence_page_split = false;
+  int search_offset = 0;
 };
 
 // New AR and AW requests after the events that stop them. For an event in

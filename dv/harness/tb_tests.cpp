@@ -1866,11 +1866,11 @@ void Test::check_good(Plan& plan, const Record& record, const FrameTraffic* traf
     facts.confidence_page_split = traffic->confidence_page_splits > 0;
     std::printf("frame cover: %d levels, lr %d, median %d, refined at 0 %d and at D-1 %d, level beyond dmax would win %d, "
                 "uniform %d, outside %d under policy %s, uniqueness failed on a tie %d, margin failed where the ratio "
-                "passed %d, 4 KB split of the disparity plane %d and of the confidence plane %d\n",
+                "passed %d, 4 KB split of the disparity plane %d and of the confidence plane %d, search offset %d\n",
                 facts.levels, facts.lr, facts.median, facts.refine_at_zero, facts.refine_at_top, facts.left_edge_win,
                 facts.gray_uniform, facts.outside, facts.outside_invalid ? "invalid" : "replicate",
                 facts.unique_tie_fail, facts.margin_fail_ratio_pass, facts.disparity_page_split,
-                facts.confidence_page_split);
+                facts.confidence_page_split, facts.search_offset);
     env_.cover_frame(facts);
   }
 }
@@ -1915,6 +1915,7 @@ FrameFacts Test::frame_facts(const tmk::Config& c, const tmk::FrameResult& model
   facts.lr = c.lr_enable;
   facts.median = c.median_enable;
   facts.outside_invalid = c.outside_policy != 0;
+  facts.search_offset = static_cast<int>(c.search_offset);
   // Window ends, o and o + D - 1
   int offset = static_cast<int>(c.search_offset);
   int top = static_cast<int>(c.ndisp) - 1;

@@ -117,6 +117,8 @@ module tmk_tb_cover
   logic margin_only;
   logic disparity_split;
   logic confidence_split;
+  int window_end;
+  logic offset_on;
   // Error responses since the last correct frame, one bit per response code
   logic [ErrorKindLast:ErrorKindFirst] after_read_error;
   logic [ErrorKindLast:ErrorKindFirst] after_write_error;
@@ -140,6 +142,8 @@ module tmk_tb_cover
     margin_over_ratio: coverpoint margin_only {bins failed = {1};}
     disparity_page_split: coverpoint disparity_split {bins seen = {1};}
     confidence_page_split: coverpoint confidence_split {bins seen = {1};}
+    search_offset: coverpoint offset_on {bins zero = {0}; bins shifted = {1};}
+    search_window_end: coverpoint window_end {bins top_of_range = {SearchRange};}
     read_error_recovery: coverpoint after_read_error {
       wildcard bins exokay = {3'b??1};
       wildcard bins slverr = {3'b?1?};
@@ -161,7 +165,7 @@ module tmk_tb_cover
       input int frame_levels, input int lr, input int median, input int refine_low,
       input int refine_high, input int left_edge, input int gray, input int outside,
       input int outside_policy, input int tie_fail, input int margin_fail, input int disparity_page,
-      input int confidence_page);
+      input int confidence_page, input int window_offset);
     levels           = frame_levels;
     lr_on            = lr != 0;
     median_on        = median != 0;
@@ -175,6 +179,8 @@ module tmk_tb_cover
     margin_only      = margin_fail != 0;
     disparity_split  = disparity_page != 0;
     confidence_split = confidence_page != 0;
+    window_end       = window_offset + frame_levels;
+    offset_on        = window_offset != 0;
     for (int kind = ErrorKindFirst; kind <= ErrorKindLast; kind++) begin
       after_read_error[kind]  = read_errors[kind] != read_errors_before[kind];
       after_write_error[kind] = write_errors[kind] != write_errors_before[kind];
@@ -273,6 +279,61 @@ module tmk_tb_cover
     if (rst_ni && (sgm_frame_end || sgm_pixel_first || prefetch_filled != '0 ||
                    write_filled != '0)) begin
       sgm.sample();
+    end
+  end
+
+  // Search offset, read from the units that act on it. The delay bins are
+  // taken when the aggregation takes a column step, the candidate bins when a
+  // pixel without a candidate leaves tmk_sel or tmk_post, the row-end bins for
+  // each right result that no left pixel reaches, and the flag bin when the
+  // centre of the weight window takes IR from its delay.
+  logic delay_bypass;
+  logic delay_used;
+  logic [1:0] delay_step;
+  logic [1:0] no_candidate_pixel;
+  logic [1:0] unreached_result;
+  logic sel_no_candidate;
+  logic post_no_candidate;
+  logic sel_unreached_right;
+  logic post_unreached_right;
+  logic right_flag_delayed;
+
+  assign delay_bypass = tmk_tb.u_top.u_vagg.u_delay.step_i && tmk_tb.u_top.u_vagg.u_delay.bypass;
+  assign delay_used = tmk_tb.u_top.u_vagg.u_delay.step_i && !tmk_tb.u_top.u_vagg.u_delay.bypass;
+  assign sel_no_candidate = tmk_tb.u_top.u_sel.u_head.advance && tmk_tb.u_top.u_sel.u_head.none_q;
+  assign post_no_candidate = tmk_tb.u_top.u_post.u_lr.advance &&
+      tmk_tb.u_top.u_post.u_lr.no_candidate;
+  assign sel_unreached_right = tmk_tb.u_top.u_sel.u_ring.drain_push &&
+      tmk_tb.u_top.u_sel.u_ring.drain_unreached;
+  assign post_unreached_right = tmk_tb.u_top.u_post.u_lr.right_take &&
+      tmk_tb.u_top.u_post.u_lr.right_tail;
+  assign right_flag_delayed = tmk_tb.u_top.u_cwgt.u_hweight.enable &&
+      tmk_tb.u_top.u_cwgt.u_hweight.entry_valid_q[HalfWindowSize] &&
+      !tmk_tb.u_top.u_cwgt.u_hweight.delay_bypass && tmk_tb.u_top.u_cwgt.u_hweight.partner_inside &&
+      tmk_tb.u_top.u_cwgt.u_hweight.centre_inv_right;
+  assign delay_step = {delay_used, delay_bypass};
+  assign no_candidate_pixel = {post_no_candidate, sel_no_candidate};
+  assign unreached_result = {post_unreached_right, sel_unreached_right};
+
+  covergroup offset_cover;
+    right_column_delay: coverpoint delay_step {
+      wildcard bins bypass = {2'b?1}; wildcard bins used = {2'b1?};
+    }
+    no_candidate: coverpoint no_candidate_pixel {
+      wildcard bins sel = {2'b?1}; wildcard bins post = {2'b1?};
+    }
+    unreached_right: coverpoint unreached_result {
+      wildcard bins sel = {2'b?1}; wildcard bins post = {2'b1?};
+    }
+    right_flag_from_delay: coverpoint right_flag_delayed {bins seen = {1};}
+  endgroup
+
+  offset_cover search = new;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (delay_bypass || delay_used || sel_no_candidate || post_no_candidate ||
+                   sel_unreached_right || post_unreached_right || right_flag_delayed)) begin
+      search.sample();
     end
   end
 
