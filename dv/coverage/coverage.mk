@@ -10,11 +10,14 @@ COVERAGE_EXCLUDE    := dv/coverage/exclusions.txt
 COVERAGE_FEATURES   ?= dv/tests/features.txt
 COVERAGE_BINS       := dv/coverage/cover_bins.txt
 
-# The four 1280x96 throughput strips run about eight minutes each under coverage
-# and reached no point that the rest of the list misses, so they are left out to
-# keep the stage near ten minutes. COVERAGE_SKIP= runs the whole list.
+# The 1280x96 throughput strips run about eight minutes each under coverage, so
+# they are left out to keep the stage near ten minutes. The first four reached
+# no point that the rest of the list misses. The two at offset 128 repeat the
+# offset of offset_128_d128 and offset_base128_scenes at full width.
+# COVERAGE_SKIP= runs the whole list.
 COVERAGE_SKIP       ?= path_throughput_identity mesh_throughput_vertical \
-                       sgm_throughput_identity sgm_throughput_vertical
+                       sgm_throughput_identity sgm_throughput_vertical \
+                       offset_throughput_identity offset_throughput_vertical
 COVERAGE_ONLY       := $(shell sed -e 's/\#.*//' dv/tests/list | awk 'NF >= 2 {print $$1}' \
                          | grep -vxF $(patsubst %,-e %,$(or $(COVERAGE_SKIP),-)) | paste -sd, -)
 
