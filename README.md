@@ -202,6 +202,10 @@ with them on).
 | Offset: right-column delay of `tmk_vagg` at 8 entries of 4 bits, every offset from 0 to 7 | every step gets the codes taken o steps before it since the last flush, unbounded (abc pdr, 13 s); covers at o = 1 and 7 within 24 steps; the same checks in Verilator at 8 and at 256 entries of 744 bits | every property proved | `make formal` (`formal-vagg-prove`, `-cover`, `-sim`) |
 | Offset: whole design after synthesis, shipping configuration | 1,548,732 cells and 640,722 distinct, 649,685.3 um2 with the RAM macros; 1,639 s with four jobs beside other builds, timing peak 5.8 GB | none | `make synth` (78682b7) |
 | Offset: whole-design setup slack at the slow corner, 2,500 ps, no placement | +1,010.7 ps worst (shadow configuration of `tmk_regs` into `tmk_post`), +1,062.2 ps worst inside `tmk_vagg`, 0 endpoints failing; 0 combinational paths from an input to an output through more than one unit | 0 | `make synth` (78682b7) |
+| Offset: line and branch coverage per unit, this tree | 100% of lines and of branches in every unit (1,942 lines and 1,122 branches, nine points excluded with reasons), the two 1280x96 strips at offset 128 left out with the four others | 90% | `make coverage` (e18d68a, the read-limit rows then failing before they were placed again) |
+| Offset: functional cover bins of the test plan, this tree | 56 of 56 reached, 10 of them of the search offset (the delay bypassed and in use, a pixel without a candidate in `tmk_sel` and `tmk_post`, the right results beyond W - o in both, a right flag from the delay, offset 0 and nonzero, and o + NDISP = 256) | every bin | `make coverage` |
+| Offset: proofs of this tree | 33 targets of `make formal`, every one passing: the 30 above and the right-column delay (prove, cover, Verilator run); m014's miter takes the window size and the offset as free inputs | every property proved | `make formal` |
+| Offset: mutant table | 83 rows: 66 killed, 9 proved equivalent, 1 waived (m092), 7 removed; m085 on the forced SGM weight and m086 to m097 over the offset change new, and the rows moved by the change run again (24 of the 26 new and moved rows killed, in 1,843 s) | every run row killed or proved, at most 2 waived | `make mutants` (run of the new and moved rows on fbface4's table) |
 | `tmk_hagg_lane` before and after the column-cyclic window | 24,839 and 24,918 cells, 3,766 and 3,792 um2 | none | `make synth UNIT=tmk_hagg_lane` (earlier tree) |
 | `tmk_hagg` before and after (total-weight lane sized for one group) | 437,796 and 426,104 cells, 66,600 and 65,128 um2 | none | `make synth UNIT=tmk_hagg` (earlier tree) |
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
