@@ -197,6 +197,7 @@ with them on).
 | Offset: steady-state cycles per output pixel, 128 levels at `SEARCH_OFFSET` 128, scenes with disparities from 128 to 255, identity mesh, the memory of the ASW strip | 7.971, whole frame 8.567 | 8.5 | `make test` (`offset_throughput_identity`, 0da88c1) |
 | Offset: the same with a mesh moving sources up to 40 rows | 7.971, whole frame 8.568 | 10 | `make test` (`offset_throughput_vertical`, 0da88c1) |
 | Offset: bit-exactness against the fixed-point model in the 31 offset rows of the list (offsets 0 to 240, W at or below the offset, the band of right columns outside the source with the left-right check and the median, gray frames, SGM mode, offset changes with a pending START, abort and reset at offset 128, configuration check 12), and in the offset frames of `unit-agg`, `unit-sel`, `unit-post` and `unit-lbuf` | 0 mismatching pixels, groups and results; every pixel with `x < o` invalid with confidence 0 | 0 | `make test` (0da88c1) |
+| Offset: one 1280x800 frame at 128 levels at `SEARCH_OFFSET` 128, a scene with disparities from 128 to 255, every other register at reset, radial meshes, random memory latency: pixels differing from the model, cycles from START to the last B response, cycles per pixel, frame rate at 400 MHz | 0 of 1,024,000 (207,337 invalid in the model, the 102,400 pixels with `x < 128` among them, each with confidence 0), 8,267,626 cycles, 8.07, 48.4 frames per second | 0 pixels, 30 frames per second | `make full-frame-offset` (harness built at 0da88c1) |
 | Offset: accuracy, 320x240, 64 levels, the accuracy scene set rendered with every disparity 128 levels larger, at `SEARCH_OFFSET` 128 and every other register at reset: valid non-occluded pixels more than one level off, non-occluded pixels invalid, strict rate (156,298 non-occluded pixels against 275,217 at offset 0) | block and fixed-point model 4.64% bad, 24.89% invalid, 29.54% strict; double model 4.53%, 25.19%, 29.73% | 6% bad, set by the specification at offset 0 and reported here beside it | `make test` (`offset_accuracy_o128`, 0da88c1), `make model-accuracy-offset` |
 | Offset: relation test of the model, the right view shifted by s columns and run at o = s against the unshifted scene at 0, s = 1, 16, 17, 64 and 128, both modes | 0 differing pixels in the pixels whose support lies inside the frame in both runs (1,952 to 7,168 pixels a frame) | 0 | `make test` (model tests) |
 | Offset: right-column delay of `tmk_vagg` at 8 entries of 4 bits, every offset from 0 to 7 | every step gets the codes taken o steps before it since the last flush, unbounded (abc pdr, 13 s); covers at o = 1 and 7 within 24 steps; the same checks in Verilator at 8 and at 256 entries of 744 bits | every property proved | `make formal` (`formal-vagg-prove`, `-cover`, `-sim`) |
@@ -298,8 +299,7 @@ passing layout, are counted there by the outlines of their macros alone.
 
 ## Known issues
 
-- The search offset is not closed in layout. Its new part `tmk_vagg_delay` (with three 256x256 macros placed by hand, `syn/pnr/tmk_vagg_delay_macros.tcl`) has no passing layout yet, and the parts it changed (`tmk_regs`, `tmk_cwgt_hweight`, `tmk_vagg_issue`, `tmk_vagg_lane`, `tmk_sel_head`, `tmk_sel_finish`, `tmk_sel_ring` and `tmk_post_lr`) were not laid out again, so their rows in the layout table describe their RTL before the offset, and the area sum and the four-instance figures do not yet include the delay (integration guide, section "Layout runs").
-- `make full-frame-offset` (one 1280x800 frame at offset 128) was not completed on this tree.
+- The search offset is not closed in layout. Its new part `tmk_vagg_delay` (4,261 cells after synthesis with three 256x256 macros placed by hand, `syn/pnr/tmk_vagg_delay_macros.tcl`) has no passing layout yet: its first run met setup after the clock tree (+649.1 ps at WC on estimated wires) and was still in the second iteration of detailed routing, with 852 violations at 60%, when this tree was landed, and the parts it changed (`tmk_regs`, `tmk_cwgt_hweight`, `tmk_vagg_issue`, `tmk_vagg_lane`, `tmk_sel_head`, `tmk_sel_finish`, `tmk_sel_ring` and `tmk_post_lr`) were not laid out again, so their rows in the layout table describe their RTL before the offset, and the area sum and the four-instance figures do not yet include the delay (integration guide, section "Layout runs").
 - `make formal-asw-tmk_sel` fails: with the offset at 0, `tmk_sel_finish` marks a pixel whose first key is masked invalid on its own and `tmk_sel_ring` ends its row drain at column W - 1, which match release 1.0 only under invariants of the stream that eqy cannot take, so this proof needs a SymbiYosys miter. `formal-asw-tmk_vagg` passes with the lanes cut behind shims of the 1.0 ports and a separate proof of the lane at `right_x = {0, xc}`, which does not cover the sign bit of `right_x`, and the proof of the right-column delay runs at 8 entries, the shipping 256 being checked only in Verilator (test plan, section "Formal proofs").
 - The twelve mutant rows of the offset (m086 to m097) were drawn with one seed but one draw per changed unit, so the split by unit was chosen rather than drawn. m092 (the step count of `tmk_vagg_delay` starting at all ones after a flush) survives and is waived as equivalent by reasoning backed by the unbounded delay proof on the mutated file, and m089, m090, m094 and m097 are killed only by assertions of the design (test plan, section "Mutants").
 - At 16 levels with a nonzero offset `tmk_vagg` takes a column step every two cycles, because the single-port delay needs a read and a write a step, and `tmk_sel` may hold its input at the end of narrow rows while it emits the invalid right results. Only 128 levels has a throughput target.
