@@ -91,6 +91,14 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
   -allow_congestion
 endif
 
+# The right-column delay of tmk_vagg has three 256x256 macros, placed by hand
+# like those of the path units, on a die sized to them
+ifeq ($(UNIT),tmk_vagg_delay)
+export DIE_AREA = 0 0 174 146
+export CORE_AREA = 1.08 1.08 172.92 144.92
+export MACRO_PLACEMENT_TCL = $(TMK_ROOT)/syn/pnr/tmk_vagg_delay_macros.tcl
+endif
+
 # Every unit, lane and part is an RTL module of the synthesis build. The parts
 # of tmk_tcache, tmk_tcache_fifo among them, default to the depths and stage
 # types of the left tile cache.
