@@ -1146,6 +1146,20 @@ third attempt of ``tmk_lbuf``, which needed four more iterations and about
 is therefore the whole detailed routing from the saved global route, alone on
 the machine.
 
+The search offset added ``tmk_vagg_delay``, the right-column delay of
+``tmk_vagg``, with three 256x256 macros of the same pin edge as the path
+macros. Its first run (on 78682b7) placed them by hand side by side, the first
+two back to back, with a 24 um channel on every pin edge
+(``syn/pnr/tmk_vagg_delay_macros.tcl``, die 174 by 146 um). The flow's
+synthesis gave 4,261 cells, the clock tree met setup by +649.1 ps at WC on
+estimated wires, and detailed routing peaked at 6.1 GB, with 1,507 violations
+after its first iteration and 852 at 60% of the second, where it stood when
+this tree was landed. The parts that the offset changed (``tmk_regs``,
+``tmk_cwgt_hweight``, ``tmk_vagg_issue``, ``tmk_vagg_lane``,
+``tmk_sel_head``, ``tmk_sel_finish``, ``tmk_sel_ring`` and ``tmk_post_lr``)
+were not laid out again, so their rows in the README describe their RTL
+before the offset.
+
 The latest runs (``tmk_tcache_tag``, the tile-cache FIFOs, ``tmk_post_plane``,
 both weight parts of ``tmk_cwgt``, the total-weight lane of ``tmk_hagg`` and
 ``tmk_vagg_lane``) took 9 to 56 minutes each, and ``tmk_cwgt_vweight`` ran
