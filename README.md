@@ -127,8 +127,9 @@ says what each one checks (section "CI and sign-off targets"), and the
 
 | Target | What it runs |
 |---|---|
-| `make full-frame`, `make full-frame-sgm` | One 1280x800 frame, in ASW or SGM mode |
+| `make full-frame`, `make full-frame-sgm`, `make full-frame-offset` | One 1280x800 frame, in ASW mode, in SGM mode, or at search offset 128 on a scene with disparities from 128 to 255 |
 | `make model-accuracy`, `make model-tuning` | Accuracy and the `UNIQUENESS` sweep on the reference models |
+| `make model-accuracy-offset` | Accuracy of the reference models at search offset 128 on the scenes rendered 128 levels further |
 | `make model-accuracy-sgm`, `make model-tuning-sgm` | Accuracy of SGM mode and the sweep of its penalties on the fixed-point model |
 | `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit |
 | `make pnr PNR_UNIT=<module>` | Layout of one unit in the OpenROAD flow on ASAP7 |
