@@ -213,8 +213,12 @@ with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
-`.ci/run` on a clean clone of e07d52a (this tree's RTL, before the last
-document changes) with an empty HOME passed every stage in 1,306 s (lint,
+`.ci/run` on a clean clone of 2f80881, the tree with the search offset
+before its last document and layout-configuration changes, with an empty HOME
+passed every stage in 2,478 s, beside a layout and a full-frame run that kept
+the machine's load near 20 (formal ended after 1,231 s and the top-level tests
+took 2,336 s). `.ci/run` on a clean clone of e07d52a (the RTL of SGM mode,
+before the last document changes) with an empty HOME passed every stage in 1,306 s (lint,
 elab, formal, mutants, test and coverage ended 104 s, 124 s, 650 s, 1,206 s,
 1,236 s and 1,306 s after its start), with 159 top-level tests passing in the
 coverage build. The landing CI of d2e3233, the previous tree with SGM mode,
