@@ -16,7 +16,7 @@ run() {
     passed=$((passed + 1))
   else
     echo "FAIL lint $name (log $out/$name.log)"
-    grep -E '%(Error|Warning)|error:|warning:' "$out/$name.log" | head -20
+    grep -E '%(Error|Warning)|error:|warning:|^FAIL|^  ' "$out/$name.log" | head -20
     failed=$((failed + 1))
   fi
 }
@@ -40,6 +40,9 @@ run ram-syn-flops verilator_lint syn/asap7/tmk_ram_sp.sv syn/asap7/fakeram7_bb.s
 
 # Register header, which g++ fails on when it is missing
 run regs-header g++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only -Isw dv/unit/regs/header_check.cpp
+
+# Every unit of the layout flow takes the parameters of its instance in tmk_top
+run pnr-params make --no-print-directory pnr-params
 
 echo "lint: $passed passed, $failed failed"
 echo "lint: done in $SECONDS s"

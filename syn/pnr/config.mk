@@ -23,6 +23,47 @@ export ADDITIONAL_LIBS = $(foreach r,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(r).l
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The instance of tmk_top that each unit, lane or part stands for
+PNR_INSTANCE_tmk_regs = tmk_top.u_regs
+PNR_INSTANCE_tmk_rd = tmk_top.u_rd
+PNR_INSTANCE_tmk_top_read_skid = tmk_top.u_read_skid
+PNR_INSTANCE_tmk_top_packet_skid = tmk_top.u_packet_skid
+PNR_INSTANCE_tmk_mesh = tmk_top.u_mesh
+PNR_INSTANCE_tmk_tcache_tag = tmk_top.u_tcache_left.u_tag
+PNR_INSTANCE_tmk_tcache_data = tmk_top.u_tcache_left.u_data
+PNR_INSTANCE_tmk_tcache_miss = tmk_top.u_tcache_left.u_miss
+PNR_INSTANCE_tmk_tcache_fifo = tmk_top.u_tcache_left.u_fifo
+PNR_INSTANCE_tmk_remap = tmk_top.u_remap
+PNR_INSTANCE_tmk_lbuf = tmk_top.u_lbuf
+PNR_INSTANCE_tmk_cwgt_census = tmk_top.u_cwgt.u_census
+PNR_INSTANCE_tmk_cwgt_vweight = tmk_top.u_cwgt.u_vweight
+PNR_INSTANCE_tmk_cwgt_hweight = tmk_top.u_cwgt.u_hweight
+PNR_INSTANCE_tmk_vagg_issue = tmk_top.u_vagg.u_issue
+PNR_INSTANCE_tmk_vagg_delay = tmk_top.u_vagg.u_delay
+PNR_INSTANCE_tmk_vagg_lane = tmk_top.u_vagg.gen_lane[0].u_lane
+PNR_INSTANCE_tmk_vagg_out = tmk_top.u_vagg.u_out
+PNR_INSTANCE_tmk_hagg_slot = tmk_top.u_hagg.u_slot
+PNR_INSTANCE_tmk_hagg_lane = tmk_top.u_hagg.gen_lane[0].u_lane
+PNR_INSTANCE_tmk_hagg_weight_lane = tmk_top.u_hagg.u_weight_lane
+PNR_INSTANCE_tmk_hagg_out = tmk_top.u_hagg.u_out
+PNR_INSTANCE_tmk_sgm_in = tmk_top.u_sgm.u_in
+PNR_INSTANCE_tmk_sgm_left = tmk_top.u_sgm.u_left
+PNR_INSTANCE_tmk_sgm_path1 = tmk_top.u_sgm.gen_path[1].u_path
+PNR_INSTANCE_tmk_sgm_path2 = tmk_top.u_sgm.gen_path[2].u_path
+PNR_INSTANCE_tmk_sgm_path3 = tmk_top.u_sgm.gen_path[3].u_path
+PNR_INSTANCE_tmk_sgm_out = tmk_top.u_sgm.u_out
+PNR_INSTANCE_tmk_sel_head = tmk_top.u_sel.u_head
+PNR_INSTANCE_tmk_sel_tree = tmk_top.u_sel.u_tree
+PNR_INSTANCE_tmk_sel_best = tmk_top.u_sel.u_best
+PNR_INSTANCE_tmk_sel_finish = tmk_top.u_sel.u_finish
+PNR_INSTANCE_tmk_sel_norm = tmk_top.u_sel.u_norm
+PNR_INSTANCE_tmk_sel_ring = tmk_top.u_sel.u_ring
+PNR_INSTANCE_tmk_sel_output = tmk_top.u_sel.u_output
+PNR_INSTANCE_tmk_post_lr = tmk_top.u_post.u_lr
+PNR_INSTANCE_tmk_post_median = tmk_top.u_post.u_median
+PNR_INSTANCE_tmk_post_plane = tmk_top.u_post.u_disp_plane
+PNR_INSTANCE_tmk_post_write = tmk_top.u_post.u_write
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC

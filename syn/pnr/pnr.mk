@@ -13,3 +13,20 @@ pnr:
 	python3 tools/pnr_check.py $(PNR_DIR)
 
 include syn/pnr/carry.mk
+
+# make pnr-params: each unit of the flow configuration, elaborated alone with
+# the parameters that the flow gives it, has every parameter of the instance
+# of tmk_top that it stands for
+PNR_PARAM_UNITS = $(shell sed -n 's/^PNR_INSTANCE_\([a-z0-9_]*\) =.*/\1/p' syn/pnr/config.mk)
+PNR_PRINT = $(MAKE) -s --no-print-directory -f syn/pnr/config.mk TMK_ROOT=$(CURDIR) \
+  --eval 'print: ; @echo "$$(DESIGN_NAME) $$(PNR_INSTANCE_$$(UNIT)) $$(VERILOG_TOP_PARAMS)"' print
+
+.PHONY: pnr-params
+pnr-params:
+	@failed=0; \
+	for unit in $(PNR_PARAM_UNITS); do \
+	  flow=$$($(PNR_PRINT) UNIT=$$unit) || { echo "FAIL pnr-params $$unit (flow configuration)"; failed=1; continue; }; \
+	  python3 tools/pnr_params.py --check $(CURDIR) $$flow || failed=1; \
+	done; \
+	[ $$failed -eq 0 ] && echo "pnr-params: PASS $(words $(PNR_PARAM_UNITS)) units" \
+	  || { echo "pnr-params: FAIL"; exit 1; }
