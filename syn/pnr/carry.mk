@@ -1,7 +1,7 @@
 # make layout-carry: the passing layout rows of the README against this tree.
-# layout-carry-<unit> runs the flow's own synthesis of the unit twice, on rtl
-# and syn at the commit of the row's layout run (its own config.mk) and on
-# this tree, and checks that the SDC is unchanged. It passes when the two
+# layout-carry-<unit> runs the flow's own synthesis of the unit twice, on rtl,
+# syn and tools at the commit of the row's layout run (its own config.mk) and
+# on this tree, and checks that the SDC is unchanged. It passes when the two
 # netlists are equal without attributes and comments, or else when
 # syn/pnr/carry.tcl proves them equivalent in Yosys. The old tree comes from
 # git archive, so these targets need the repository's history and stay out
@@ -36,7 +36,7 @@ layout-carry: $(addprefix layout-carry-,$(CARRY_UNITS))
 $(addprefix layout-carry-,$(CARRY_UNITS)): layout-carry-%:
 	@rm -rf $(CARRY_DIR)/$* && mkdir -p $(CARRY_DIR)/$*/tree
 	@date +%s > $(CARRY_DIR)/$*/start
-	git archive $(call carry_commit,$*) rtl syn | tar -x -C $(CARRY_DIR)/$*/tree
+	git archive $(call carry_commit,$*) rtl syn tools | tar -x -C $(CARRY_DIR)/$*/tree
 	@cmp -s $(CARRY_DIR)/$*/tree/syn/pnr/constraint.sdc syn/pnr/constraint.sdc \
 	  || { echo "layout-carry-$*: FAIL (the SDC differs from the one of the layout run)"; exit 1; }
 	$(call carry_synth,$(abspath $(CARRY_DIR))/$*/tree,$(or $(CARRY_THEN_UNIT_$*),$*),$(CARRY_DIR)/$*/then)

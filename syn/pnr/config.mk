@@ -23,7 +23,9 @@ export ADDITIONAL_LIBS = $(foreach r,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(r).l
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# The instance of tmk_top that each unit, lane or part stands for
+# The instance of tmk_top that each unit, lane or part stands for. The flow
+# takes the parameters of that instance from the RTL (tools/pnr_params.py,
+# read at the end of this file), and refuses a unit that is not listed here.
 PNR_INSTANCE_tmk_regs = tmk_top.u_regs
 PNR_INSTANCE_tmk_rd = tmk_top.u_rd
 PNR_INSTANCE_tmk_top_read_skid = tmk_top.u_read_skid
@@ -70,39 +72,17 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# tmk_sel is above what one run holds, so its parts are laid out alone, each
-# with the parameters that tmk_sel gives it ($bits of its payload structs and
-# the right FIFO depth)
-ifeq ($(UNIT),tmk_sel_tree)
-export VERILOG_TOP_PARAMS = PayloadWidth 28
-endif
-ifeq ($(UNIT),tmk_sel_norm)
-export VERILOG_TOP_PARAMS = PayloadWidth 44
-endif
-ifeq ($(UNIT),tmk_sel_ring)
-export VERILOG_TOP_PARAMS = FifoDepth 8
-endif
-
-# The parts of tmk_post likewise, with the depths that tmk_post gives them.
-# tmk_post_lr holds tmk_post_delay, and the plane at its defaults is the
-# disparity plane.
-ifeq ($(UNIT),tmk_post_median)
-export VERILOG_TOP_PARAMS = FifoDepth 6
-endif
-
 # The total-weight lane of tmk_hagg is tmk_hagg_lane with one group. It goes
 # by a name of its own here, so that its run folder and results are apart from
 # those of the sixteen disparity lanes.
 ifeq ($(UNIT),tmk_hagg_weight_lane)
 export DESIGN_NAME = tmk_hagg_lane
-export VERILOG_TOP_PARAMS = Groups 1
 endif
 
 # The three upper paths of tmk_sgm are one module with the path as its
 # parameter. Each goes by a name of its own, so that the runs stay apart.
 ifneq ($(filter $(UNIT),tmk_sgm_path1 tmk_sgm_path2 tmk_sgm_path3),)
 export DESIGN_NAME = tmk_sgm_path
-export VERILOG_TOP_PARAMS = Path $(patsubst tmk_sgm_path%,%,$(UNIT))
 # The first run of path 1 ended in global routing with 60 edges overflowing by
 # one track each, in the standard-cell channels among its 25 macros, whose
 # 3,800 um2 of cells sit beside 57,600 um2 of macros. The flow reserved 25% of
@@ -139,10 +119,6 @@ export DIE_AREA = 0 0 174 146
 export CORE_AREA = 1.08 1.08 172.92 144.92
 export MACRO_PLACEMENT_TCL = $(TMK_ROOT)/syn/pnr/tmk_vagg_delay_macros.tcl
 endif
-
-# Every unit, lane and part is an RTL module of the synthesis build. The parts
-# of tmk_tcache, tmk_tcache_fifo among them, default to the depths and stage
-# types of the left tile cache.
 
 # The column packet passes through tmk_top_packet_skid twice, 3,454 pins in
 # all, while at the shared utilization its die edge would have about 3,220 pin
@@ -195,3 +171,13 @@ export HOLD_SLACK_MARGIN ?= 20
 
 # Figures for tools/pnr_check.py, written after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(TMK_ROOT)/syn/pnr/report.tcl
+
+# Parameters of the unit's instance, where they differ from its defaults
+ifeq ($(PNR_INSTANCE_$(UNIT)),)
+$(error $(UNIT) has no instance of tmk_top listed in syn/pnr/config.mk)
+endif
+export VERILOG_TOP_PARAMS := $(shell python3 $(TMK_ROOT)/tools/pnr_params.py $(TMK_ROOT) $(DESIGN_NAME) \
+  '$(PNR_INSTANCE_$(UNIT))')
+ifneq ($(.SHELLSTATUS),0)
+$(error the parameters of $(UNIT) could not be read from $(PNR_INSTANCE_$(UNIT)))
+endif
