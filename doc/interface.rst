@@ -75,8 +75,11 @@ The register window is 4 KB and every access completes without wait states.
 ``pready`` comes from a flop that is low in reset and high from the first clock
 edge after reset, so a transfer whose setup phase falls in the first cycle
 after reset completes normally. ``pprot`` is ignored.
+A read returns the register as it stood in the setup phase of the read, and a
+write takes effect at the end of its access phase.
 ``pstrb`` selects the bytes written. A write with ``pstrb[0]`` low does not
-trigger the command bits of ``CTRL``, ``INT_STATUS`` or ``REC_ACK``. An access
+trigger the command bits of ``CTRL``, ``INT_STATUS`` or ``REC_ACK``. An offset
+with ``paddr[1:0]`` not zero is not in the register map. An access
 to an offset that is not in the register map completes with ``pslverr`` high,
 reads zero and writes nothing. Writes to read-only registers are ignored
 without an error.
@@ -539,7 +542,9 @@ sequence`_). Offsets are from the record base (0x200 or 0x240).
      - Failed configuration checks, zero unless CAUSE.CONFIG
    * - 0x0C
      - ``REC_CYCLES``
-     - Cycles from launch to the end of the frame
+     - Cycles from launch to the end of the frame, E − L for a launch in cycle
+       L and an end in cycle E, so a frame that fails a configuration check
+       reports 1
    * - 0x10
      - ``REC_RD_BURSTS``
      - AR handshakes of the frame
@@ -548,17 +553,18 @@ sequence`_). Offsets are from the record base (0x200 or 0x240).
      - AW handshakes of the frame
    * - 0x18
      - ``REC_MISS_LEFT``
-     - Lines fetched by the left tile cache
+     - 64-byte line reads of the left luma and chroma planes
    * - 0x1C
      - ``REC_MISS_RIGHT``
-     - Lines fetched by the right tile cache
+     - 64-byte line reads of the right luma plane
    * - 0x20
      - ``REC_INVALID``
      - Output pixels written as 0xFFFF
 
 The counters are 32 bits, start at zero at launch and saturate at 0xFFFFFFFF.
 In a frame that ended with a cause they count what happened up to its end and
-are otherwise undefined.
+are otherwise undefined, and ``REC_INVALID`` may include pixels that were never
+written.
 
 .. list-table::
    :header-rows: 1
@@ -1045,6 +1051,10 @@ an aborting frame new requests have already stopped, and a frame that ends
 normally presents no request after its end. How long an aborting frame takes to
 end depends on the memory alone.
 
+``STATUS.ABORTING`` is set from cycle 3 after an R error, from cycle 2 after a
+B error and from cycle 1 after the ABORT write, unless the frame has ended by
+then, and it stays set until the frame ends.
+
 An AXI error keeps a pending start, which launches once the failed frame has
 ended. ``CTRL.ABORT`` cancels a pending start in every state. So a driver that
 writes ABORT and waits for ``STATUS.IDLE`` knows that nothing of the block is
@@ -1084,6 +1094,9 @@ Where requests meet
      - The record is written and FULL is set
    * - Configuration write during a frame
      - Changes the working register only, used at the next launch
+   * - Configuration write in the cycle a pending start launches
+     - The frame launches with the value before the write, and the write is
+       used at the next launch
    * - Read data of different IDs interleaved
      - Accepted in any order and interleaving
    * - Two errors in one cycle
