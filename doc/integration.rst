@@ -685,7 +685,7 @@ Driving the block
 Identification
 --------------
 
-``ID`` at offset 0x000 is a read-only constant, 0x544D4B11 in this tree (1.1)
+``ID`` at offset 0x000 is a read-only constant, 0x544D4B12 in this tree (1.2)
 (section "Command and status bits").
 
 .. list-table::
@@ -702,7 +702,7 @@ Identification
      - 1
    * - 3:0
      - MINOR
-     - 1
+     - 2
 
 A driver reads it to check that the window holds a Temuka-SDE and which
 release it is, and may do so in the first cycle after reset.
@@ -1005,7 +1005,7 @@ leaves through a register after its bank selection (design document, section
 61,369 cells and 236,110 um2. The macro placer no longer runs for this unit.
 ``tmk_lbuf_macros.tcl`` stands the 64 aggregation banks in eight pairs of
 columns and the 40 census banks in two, each pair back to back with the right
-one mirrored, so that every pin edge faces a standard-cell channel of 20 um
+one mirrored, so that every pin edge faces a standard-cell channel of 24 um
 that runs the full height of the core. The aggregation banks sit in four tiers
 of 166.6 um, with a 30 um band above and below, and the die is 630 by 752 um
 (51% utilization). Nets between the banks and the rotation then run along the

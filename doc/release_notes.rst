@@ -127,6 +127,7 @@ The README lists each known issue with its reason and where it is described
 After 1.0
 =========
 
-The tree after 1.0 adds SGM mode (``SGM_CTRL``, the unit ``tmk_sgm``) and
-reports ``ID`` 0x544D4B11. These notes describe release 1.0 only, and the
-README gives the figures of SGM mode and what of its sign-off is still open.
+The tree after 1.0 adds SGM mode (``SGM_CTRL``, the unit ``tmk_sgm``) and the
+search offset (``SEARCH_OFFSET``), and reports ``ID`` 0x544D4B12. These notes
+describe release 1.0 only, and the README gives the figures of both features
+and what of their sign-off is still open.
