@@ -1,5 +1,6 @@
 # make synth [UNIT=<module>]: ASAP7 slow-corner synthesis and setup timing of
-# the whole design or of one unit
+# the whole design or of one unit, which takes the parameters of its instance
+# in tmk_top as syn/pnr/config.mk lists it
 UNIT ?= tmk_top
 SYNTH_DIR = $(BUILD)/synth/$(UNIT)
 SYNTH_FAKERAMS = $(shell sed -n 's/^module \(fakeram7_[0-9x]*\).*/\1/p' syn/asap7/fakeram7_bb.sv)
@@ -49,8 +50,12 @@ ifeq ($(SYNTH_SPLIT),1)
 	@for part in $$(seq 1 $$(wc -l < $(SYNTH_DIR)/parts.txt)); do \
 	  cat $(SYNTH_DIR)/part/$$part/buffered.v || exit 1; done > $(SYNTH_DIR)/netlist.v
 else
-	@$(SYNTH_ENV) $(SYNTH_TIME) -o $(SYNTH_DIR)/yosys.time yosys -q -l $(SYNTH_DIR)/yosys.log \
-	  -c syn/synth.tcl > /dev/null 2>&1 \
+	@flow=$$($(if $(filter tmk_top,$(UNIT)),echo tmk_top,$(call pnr_config,$(UNIT),DESIGN_NAME VERILOG_TOP_PARAMS))) \
+	  || { echo "synth: FAIL $(UNIT) (no instance listed in syn/pnr/config.mk)"; exit 1; }; \
+	  set -- $$flow; [ "$$1" = "$(UNIT)" ] || { echo "synth: FAIL $(UNIT) is not a module"; exit 1; }; \
+	  shift; echo "synth: $(UNIT) with the parameters of its instance: $${*:-none}"; \
+	  $(SYNTH_ENV) SYNTH_PARAMS="$$*" $(SYNTH_TIME) -o $(SYNTH_DIR)/yosys.time yosys -q \
+	  -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/yosys.log; echo "synth: FAIL $(UNIT) (yosys)"; exit 1; }
 endif
 

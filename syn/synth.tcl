@@ -18,10 +18,19 @@ foreach lib $std_libs {
   yosys read_liberty -lib $lib
 }
 
+# A one-unit run gets the parameters of the unit's instance in tmk_top
+set params {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach {name value} $::env(SYNTH_PARAMS) {
+    lappend params -G "$name=$value"
+  }
+}
+
 # Instance caching gives identical instances one module, so the sixteen lanes
 # of each pass are mapped once and instantiated sixteen times
 yosys read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --empty-blackboxes \
-  --keep-hierarchy --disable-instance-caching=false -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top $top
+  --keep-hierarchy --disable-instance-caching=false -f syn/tmk_syn.f syn/asap7/fakeram7_bb.sv --top $top \
+  {*}$params
 yosys hierarchy -check -top $top
 
 # Modules of a split run: the top, then the units, then the lanes

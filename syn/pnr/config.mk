@@ -24,8 +24,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # The instance of tmk_top that each unit, lane or part stands for. The flow
-# takes the parameters of that instance from the RTL (tools/pnr_params.py,
-# read at the end of this file), and refuses a unit that is not listed here.
+# and make synth UNIT=<module> take the parameters of that instance from the
+# RTL (tools/pnr_params.py, read at the end of this file), and refuse a unit
+# that is not listed here. The whole units are listed for make synth only.
 PNR_INSTANCE_tmk_regs = tmk_top.u_regs
 PNR_INSTANCE_tmk_rd = tmk_top.u_rd
 PNR_INSTANCE_tmk_top_read_skid = tmk_top.u_read_skid
@@ -65,6 +66,13 @@ PNR_INSTANCE_tmk_post_lr = tmk_top.u_post.u_lr
 PNR_INSTANCE_tmk_post_median = tmk_top.u_post.u_median
 PNR_INSTANCE_tmk_post_plane = tmk_top.u_post.u_disp_plane
 PNR_INSTANCE_tmk_post_write = tmk_top.u_post.u_write
+PNR_INSTANCE_tmk_tcache = tmk_top.u_tcache_left
+PNR_INSTANCE_tmk_cwgt = tmk_top.u_cwgt
+PNR_INSTANCE_tmk_vagg = tmk_top.u_vagg
+PNR_INSTANCE_tmk_hagg = tmk_top.u_hagg
+PNR_INSTANCE_tmk_sgm = tmk_top.u_sgm
+PNR_INSTANCE_tmk_sel = tmk_top.u_sel
+PNR_INSTANCE_tmk_post = tmk_top.u_post
 
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
@@ -123,7 +131,7 @@ endif
 # The column packet passes through tmk_top_packet_skid twice, 3,454 pins in
 # all, while at the shared utilization its die edge would have about 3,220 pin
 # slots at the placer's two-track spacing. At 20% it has about 4,500. The
-# input register of tmk_sel_head holds a whole group, 1,560 pins against about
+# input register of tmk_sel_head holds a whole group, 1,568 pins against about
 # 1,260 slots at 40%.
 ifneq ($(filter $(UNIT),tmk_top_packet_skid tmk_sel_head),)
 export CORE_UTILIZATION = 20
@@ -134,7 +142,7 @@ ifeq ($(UNIT),tmk_sgm_in)
 export CORE_UTILIZATION = 30
 endif
 
-# tmk_vagg_issue takes the whole column packet, 2,006 pins against about 1,930
+# tmk_vagg_issue takes the whole column packet, 2,018 pins against about 1,930
 # slots at 40%
 ifeq ($(UNIT),tmk_vagg_issue)
 export CORE_UTILIZATION = 30

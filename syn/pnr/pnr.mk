@@ -18,14 +18,16 @@ include syn/pnr/carry.mk
 # the parameters that the flow gives it, has every parameter of the instance
 # of tmk_top that it stands for
 PNR_PARAM_UNITS = $(shell sed -n 's/^PNR_INSTANCE_\([a-z0-9_]*\) =.*/\1/p' syn/pnr/config.mk)
-PNR_PRINT = $(MAKE) -s --no-print-directory -f syn/pnr/config.mk TMK_ROOT=$(CURDIR) \
-  --eval 'print: ; @echo "$$(DESIGN_NAME) $$(PNR_INSTANCE_$$(UNIT)) $$(VERILOG_TOP_PARAMS)"' print
+
+# $(call pnr_config,UNIT,VARIABLES): what the flow configuration gives UNIT
+pnr_config = $(MAKE) -s --no-print-directory -f syn/pnr/config.mk TMK_ROOT=$(CURDIR) UNIT=$(1) \
+  --eval 'print: ; @echo "$(foreach name,$(2),$$($(name)))"' print
 
 .PHONY: pnr-params
 pnr-params:
 	@failed=0; \
 	for unit in $(PNR_PARAM_UNITS); do \
-	  flow=$$($(PNR_PRINT) UNIT=$$unit) || { echo "FAIL pnr-params $$unit (flow configuration)"; failed=1; continue; }; \
+	  flow=$$($(call pnr_config,$$unit,DESIGN_NAME PNR_INSTANCE_$$(UNIT) VERILOG_TOP_PARAMS)) || { echo "FAIL pnr-params $$unit (flow configuration)"; failed=1; continue; }; \
 	  python3 tools/pnr_params.py --check $(CURDIR) $$flow || failed=1; \
 	done; \
 	[ $$failed -eq 0 ] && echo "pnr-params: PASS $(words $(PNR_PARAM_UNITS)) units" \
