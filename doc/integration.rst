@@ -576,9 +576,9 @@ disparity instance.
      - 1
      - 470.2
    * - ``tmk_sel_tree``
-     - 2,526
+     - 2,567.9
      - 1
-     - 2,526
+     - 2,567.9
    * - ``tmk_sel_best``
      - 443.3
      - 1
@@ -642,7 +642,7 @@ disparity instance.
    * - Sum without ``tmk_lbuf``
      -
      -
-     - 426,350.1
+     - 426,392.0
    * - ``tmk_lbuf`` (with its 104 macros), fourth attempt, misses hold at BC
      - 240,501.5
      - 1
@@ -650,11 +650,11 @@ disparity instance.
    * - One instance
      -
      -
-     - 666,851.6
+     - 666,893.5
    * - Four instances
      -
      - 4
-     - 2,667,406.4
+     - 2,667,574.0
 
 The ``tmk_lbuf`` term is the area of its fourth attempt, which routed every
 net with 0 DRC violations and met setup but misses hold at the fast corner, so
@@ -858,7 +858,9 @@ input to an output through more than one unit. ``tmk_sgm`` takes 87,229 cells
 and 182,934.8 um2 with its 75 macros, and its worst slack is +1,287.5 ps inside
 the unit. The run on be8f5de, the RTL of release 1.0 without the mode,
 gave 1,449,516 cells (544,521 distinct) and 457,219 um2.
-``make synth UNIT=<module>`` does the same for one unit.
+``make synth UNIT=<module>`` does the same for one unit or part, with the
+parameters of its instance in ``tmk_top`` as the layout configuration lists it
+(below).
 
 ``make pnr PNR_UNIT=<module>`` takes one unit through the OpenROAD flow with
 the one configuration ``syn/pnr/config.mk`` and the one SDC
@@ -869,7 +871,11 @@ whole block, about 1.54 million cells after synthesis, is far above what one
 layout run on our build machine holds (about 60,000 cells take 18 GB), so it
 is laid out unit by unit, ``tmk_vagg`` and ``tmk_hagg`` by lane, and
 ``tmk_sel``, ``tmk_cwgt``, ``tmk_post``, ``tmk_tcache`` and ``tmk_sgm`` by
-their parts, each with the parameters that its unit gives it. The per-unit
+their parts, each with the parameters that its unit gives it. The
+configuration names the instance of ``tmk_top`` that each run stands for and
+reads the parameters of that instance from the RTL (``tools/pnr_params.py``),
+and ``make pnr-params``, which ``make lint`` runs, elaborates each unit alone
+with what the flow gives it and compares every parameter. The per-unit
 layouts cover placement, clock tree, routing and both corners inside each
 unit. Together with ``make synth`` they leave out the routing between units
 and the clock tree across units. Every unit, lane and part of release 1.0
@@ -939,7 +945,7 @@ The configuration gives every run a core utilization of 40% except five.
 its banks are placed by hand (``syn/pnr/tmk_lbuf_macros.tcl``, see `Layout
 runs`_). The column packet passes through ``tmk_top_packet_skid`` twice, 3,454
 pins in all, which would not fit its die edge at 40%, so it takes 20%, as does
-``tmk_sel_head`` (1,560 pins), and ``tmk_vagg_issue`` takes 30% (2,006 pins),
+``tmk_sel_head`` (1,568 pins), and ``tmk_vagg_issue`` takes 30% (2,018 pins),
 as does ``tmk_sgm_in`` (607 pins). ``tmk_post_write`` is so small that the
 flow's floorplan rounds its core up to 53% utilization.
 
@@ -1173,11 +1179,17 @@ kernel's memory killer while other jobs ran, and was rerun from the saved
 global route of the same run. ``tmk_mesh`` and ``tmk_remap`` were resumed the
 same way after a stop.
 
+``tmk_sel_tree`` was laid out on f42c9d0 with the 50-bit payload that
+``tmk_sel`` gives it (``PayloadWidth``, the width of its pixel struct). The
+flow took 1,537 s, and ``make layout-carry-tmk_sel_tree`` finds the same
+netlist on this tree. The earlier run of this part (591bf05) had a 28-bit
+payload, from a width typed into the configuration by hand.
+
 Every passing row of the README's layout table ran on an earlier tree, the
 one that its RTL column names, and ``make layout-carry`` checks that the
 netlist laid out then is the one this tree gives (``syn/pnr/carry.mk``). For
-each row, ``make layout-carry-<unit>`` takes ``rtl`` and ``syn`` at the row's
-commit with ``git archive`` and runs the flow's own synthesis of the unit, the
+each row, ``make layout-carry-<unit>`` takes ``rtl``, ``syn`` and ``tools`` at
+the row's commit with ``git archive`` and runs the flow's own synthesis of the unit, the
 Yosys step of ``make pnr`` up to ``1_2_yosys.v``, twice: on that tree with its
 own ``syn/pnr/config.mk`` and on this tree. It fails if the SDC differs, and it
 compares the two netlists with their attributes and comments removed. Where
@@ -1271,10 +1283,6 @@ time beside a layout and other builds.
      - ea7328a
      - identical
      - 21
-   * - ``tmk_sel_tree``
-     - 591bf05
-     - identical
-     - 160
    * - ``tmk_sel_norm``
      - 591bf05
      - identical
@@ -1288,7 +1296,7 @@ time beside a layout and other builds.
      - identical
      - 99
 
-Eighteen rows give identical netlists, so their layouts are layouts of the
+Seventeen rows give identical netlists, so their layouts are layouts of the
 netlists of release 1.0. ``tmk_mesh``, ``tmk_remap`` and ``tmk_cwgt_census``
 were laid out before the frame configuration gained FLOOR of ``UNIQUENESS``
 (``margin_floor`` of ``tmk_frame_cfg_t``). The field widens ``cfg_i`` by 8 bits

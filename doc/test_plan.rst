@@ -106,7 +106,10 @@ runs alone.
      - What it checks
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the simulation build (``rtl/tmk.f``)
-       and the synthesis build (``syn/tmk_syn.f``)
+       and the synthesis build (``syn/tmk_syn.f``), and ``make pnr-params``,
+       which elaborates each unit of the layout configuration alone with the
+       parameters that the flow gives it and fails unless every parameter
+       equals that of the instance of ``tmk_top`` that the unit stands for
    * - ``make test``
      - The unit testbenches, the reference model's own tests and the
        top-level tests of ``dv/tests/list``, from random initial state with

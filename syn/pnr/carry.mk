@@ -14,7 +14,7 @@ CARRY_ROWS := tmk_regs:1afcc80 tmk_rd:1afcc80 tmk_mesh:591bf05 tmk_remap:591bf05
   tmk_cwgt_census:591bf05 tmk_cwgt_vweight:b1975c0 \
   tmk_cwgt_hweight:b1975c0 tmk_vagg_lane:b1975c0 tmk_hagg_lane:591bf05 \
   tmk_hagg_weight_lane:b1975c0 tmk_post_lr:5fb8fbc tmk_post_median:85e7a84 \
-  tmk_post_plane:1ad3c99 tmk_post_write:ea7328a tmk_sel_tree:591bf05 tmk_sel_norm:591bf05 \
+  tmk_post_plane:1ad3c99 tmk_post_write:ea7328a tmk_sel_tree:f42c9d0 tmk_sel_norm:591bf05 \
   tmk_sel_ring:591bf05 tmk_sel_finish:1afcc80
 CARRY_UNITS := $(foreach row,$(CARRY_ROWS),$(firstword $(subst :, ,$(row))))
 carry_commit = $(lastword $(subst :, ,$(filter $(1):%,$(CARRY_ROWS))))

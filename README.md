@@ -131,7 +131,7 @@ says what each one checks (section "CI and sign-off targets"), and the
 | `make model-accuracy`, `make model-tuning` | Accuracy and the `UNIQUENESS` sweep on the reference models |
 | `make model-accuracy-offset` | Accuracy of the reference models at search offset 128 on the scenes rendered 128 levels further |
 | `make model-accuracy-sgm`, `make model-tuning-sgm` | Accuracy of SGM mode and the sweep of its penalties on the fixed-point model |
-| `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit |
+| `make synth`, `make synth UNIT=<module>` | Synthesis and timing of the whole design or of one unit at the parameters of its instance |
 | `make pnr PNR_UNIT=<module>` | Layout of one unit in the OpenROAD flow on ASAP7 |
 | `make netlist-x`, `make netlist-test` | The netlist of `make synth` leaving reset from an unknown state in Icarus, and in top-level tests |
 | `make formal-refactor`, `make formal-asw` | Equivalence of the split units of 1.0 with their versions before the split, and of this tree's `tmk_vagg`, `tmk_hagg`, `tmk_sel` and caches in ASW mode with 1.0 (both read older trees from git) |
@@ -274,7 +274,7 @@ no layout.
 | `tmk_post_median` (with its 10 macros), second attempt | 6,914 | 4,594 | 40.6% | +1,042.5 | +6.7 | 0 | pass | 85e7a84, unit RTL unchanged since |
 | `tmk_post_plane` (disparity plane) | 23,455 | 3,339 | 41.0% | +653.6 | +39.2 | 0 | pass | 1ad3c99, unit RTL unchanged since |
 | `tmk_post_write` | 1,465 | 150 | 53.3% | +1,197.5 | +44.4 | 0 | pass | ea7328a, unit RTL unchanged since |
-| `tmk_sel_tree` | 16,664 | 2,526 | 41.1% | +1,162 | +28.9 | 0 | pass | 591bf05, unit RTL unchanged since |
+| `tmk_sel_tree` | 16,855 | 2,568 | 41.2% | +1,100.7 | +32.6 | 0 | pass | f42c9d0 |
 | `tmk_sel_norm` | 39,695 | 5,408 | 40.5% | +497.1 | +24.8 | 0 | pass | 591bf05, unit RTL unchanged since |
 | `tmk_sel_ring` | 31,207 | 4,545 | 40.3% | +426.1 | +45.2 | 0 | pass | 591bf05, RTL changed since by the search offset, not laid out again |
 | `tmk_sel_finish` | 9,484 | 1,539 | 41.9% | +1,112.6 | +26.8 | 0 | pass | 1afcc80, RTL changed since by the search offset, not laid out again |
@@ -289,17 +289,18 @@ no layout.
 "Unit RTL unchanged since" means that the unit and every module it instantiates
 have the same source files in this tree apart from the package, that the SDC is
 the same, and that the flow configuration differs at most in the settings of
-other units and in the hold margin. "RTL changed since only in an assertion"
-means that the change lies inside an assertion block, which neither synthesis
-nor the layout reads. The RTL column names the commit of the clone that ran the
+other units, in the hold margin and in reading each unit's parameters from its
+instance in `tmk_top`, which gives every row the parameters of its run. "RTL
+changed since only in an assertion" means that the change lies inside an
+assertion block, which neither synthesis nor the layout reads. The RTL column names the commit of the clone that ran the
 layout. The [integration guide](doc/integration.rst) gives the parts and
 utilizations (section "Synthesis and layout"), the attempts of `tmk_lbuf` and why the older rows stand, with the
 changes of the package and of the hold margin ("Layout runs"), and the
 whole-block area sum ("Layout area"). The layout areas of the units, lanes
 and parts, each counted as often as the RTL instantiates it, sum to
-426,350.1 um2 without `tmk_lbuf`, and with the 240,501.5 um2 of its fourth
-attempt, which misses hold, to 666,851.6 um2 for one instance and
-2,667,406.4 um2 for four. The three upper paths of `tmk_sgm`, which have no
+426,392.0 um2 without `tmk_lbuf`, and with the 240,501.5 um2 of its fourth
+attempt, which misses hold, to 666,893.5 um2 for one instance and
+2,667,574.0 um2 for four. The three upper paths of `tmk_sgm`, which have no
 passing layout, are counted there by the outlines of their macros alone.
 
 ## Known issues
@@ -317,8 +318,9 @@ passing layout, are counted there by the outlines of their macros alone.
 - Of the twelve SGM mutant rows, m075 and m080 are killed only by assertions of the design. m082 to m084, on the SGM selects of `tmk_vagg_issue` and `tmk_hagg_slot`, are killed in the first frame of `unit-agg`, which runs in ASW mode, so they show that the selects are in place. The value forced in SGM mode has its own row, m085 on `SgmCentreWeight` in `tmk_pkg`, which only SGM frames kill (`sgm_full_rate` of `unit-agg` and the top-level row `sgm_16x16_d16`), and the operators of the draw can only zero that constant, not move its centre row (test plan, section "Mutants"). The SGM frames of `unit-sel` also drive path sums that no census cost volume produces, beside realistic ones.
 
 - `tmk_lbuf` misses the layout check after five attempts, and this release lists the miss. The best is the fourth (`make pnr PNR_UNIT=tmk_lbuf`), which routed every net with 0 DRC violations and met setup (+244.4 ps at WC), but missed hold at BC by 85.5 ps on 367 endpoints, because the routed clock tree reaches the column registers up to about 300 ps after the bank hold registers that feed them, and hold is repaired only at the clock tree, on estimated wires, with a 20 ps margin. The fifth, with a hold margin of 150 ps at the clock tree for this unit, was stopped in the clock-tree hold repair, which after 64 minutes still reported −93.0 ps against its target on the read hold registers of the aggregation banks while it went on inserting buffers without gain, so a margin alone does not close it. The whole-block area sum holds the fourth attempt's area (integration guide, sections "Layout runs" and "Layout area").
-- Twenty-one passing layout rows ran on an earlier tree. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (18 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode added its fields at the low end of the configuration struct, so on this tree the configuration bits of every unit that takes the struct sit 15 places higher, and `make layout-carry` was not run again. `make formal-refactor` now proves the splits on the tree of 1.0 (7ac69c5), and `make formal-asw` proves `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both caches of this tree, with the SGM fields at 0, equivalent to 1.0. `tmk_top` and `tmk_regs` have no such proof, because they differ from 1.0 on purpose (integration guide, section "Layout runs", and test plan, section "Refactoring and layout carry").
+- Twenty passing layout rows ran on a tree before SGM mode. `make layout-carry` showed for each, on the tree of release 1.0, that the flow's synthesis gives the same netlist (17 rows) or one proved equivalent by Yosys (3 rows, whose configuration port moved by a field), and `make formal-refactor` proves the split units of 1.0 equivalent to 6d48f11 on that tree. SGM mode added its fields at the low end of the configuration struct, so on this tree the configuration bits of every unit that takes the struct sit 15 places higher, and `make layout-carry` was not run again. `make formal-refactor` now proves the splits on the tree of 1.0 (7ac69c5), and `make formal-asw` proves `tmk_vagg`, `tmk_hagg`, `tmk_sel` and both caches of this tree, with the SGM fields at 0, equivalent to 1.0. `tmk_top` and `tmk_regs` have no such proof, because they differ from 1.0 on purpose (integration guide, section "Layout runs", and test plan, section "Refactoring and layout carry").
 - The whole-design timing of `make synth` runs without placement, because the block is far above what one layout run holds, so it has no wire load, no clock tree across units and no hold check, and it is the only end-to-end timing of combinational paths between the parts of one unit. Its search for paths through more than one unit stops at 2,000 paths for one pair of unit pins (integration guide, sections "Timing without placement" and "Layout runs").
+- Some values that follow from the RTL are typed by hand where no check compares them with it: the macro placements and die sizes of `tmk_lbuf`, the SGM paths and `tmk_vagg_delay` (`syn/pnr/*_macros.tcl`, for their 104, 25 and 3 macros of today), the pin counts in the utilization comments of `syn/pnr/config.mk`, the shipping sizes named by some formal targets (the 256 x 744 delay of `formal/vagg`, the ring shapes of `formal/lbuf`, `MaxDisp` 128 of the SGM path proof and `Groups` 1 of `m041`), the two step constants of the tail-abort sweep of the harness, and the register header `sw/tmk_regs.h`, which lint checks at a few points against constants of its own but not against the RTL or the model. `make pnr-params` covers only the parameters that the layout flow and `make synth UNIT=<module>` give each unit. `unit-ram-syn` runs none of the RAM shapes of `tmk_top`, and none of its nine shapes maps to the 256x256 or 256x34 macro, so those branches of `syn/asap7/tmk_ram_sp.sv` run only in `make netlist-test`, which is outside CI.
 - `make netlist-test` runs the netlist in Verilator, so it has no X propagation or timing, and `make netlist-x` leaves the aggregation lanes unknown and tries one idle input pattern, because Icarus needs about 6.5 kB for each of their million cells (test plan, section "Netlist runs").
 - A frame start relies on an empty read path, because the read-request skids of `tmk_top` are emptied only by an abort, and this is checked in every top-level test but argued, not proved (test plan, section "Aborts with held reads").
 - The line-buffer ring is proved at small sizes only, because larger proofs did not converge. At the aggregation ring's own 32 banks and reach 15 only the frame bound at pixel period 2 is proved, its other properties at 8 banks and reach 3 in the same shape, and wider frames and the bank rotation of `tmk_lbuf` are checked only in simulation. The cover searches are bounded, and the read-tracker proof assumes that the clients and the memory keep their rules and leaves out the arbitration order between clients (test plan, section "Formal proofs").
