@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Parameters of a layout unit, read from its instance in tmk_top by slang.
-
-pnr_params.py ROOT MODULE INSTANCE
-    prints the parameters in which INSTANCE differs from the defaults of
-    MODULE, as "Name Value" pairs for VERILOG_TOP_PARAMS of the flow
-pnr_params.py --check ROOT MODULE INSTANCE [Name Value ...]
-    elaborates MODULE alone with the given parameters and fails unless every
-    parameter, local parameter and type parameter equals that of INSTANCE
-"""
+"""Parameters of a layout unit, read by slang from its instance in tmk_top."""
 
 import json
 import re
@@ -80,6 +72,7 @@ def decimal(name, value, kind_type):
 
 
 def flow_params(root, module, instance):
+    """Name Value pairs of the parameters in which the instance differs from the module's defaults"""
     name, given = parameters(root, "tmk_top", instance, [])
     if name != module:
         fail(f"{instance} is an instance of {name}, not of {module}")
@@ -95,6 +88,7 @@ def flow_params(root, module, instance):
 
 
 def check(root, module, instance, words):
+    """The module alone with the given parameters has every parameter of the instance"""
     if len(words) % 2:
         fail(f"odd parameter list {words}")
     overrides = list(zip(words[0::2], words[1::2]))
@@ -121,7 +115,7 @@ def main(argv):
     if len(argv) == 3:
         print(flow_params(*argv))
         return 0
-    fail(f"usage: see the head of {__file__}")
+    fail("usage: pnr_params.py ROOT MODULE INSTANCE, or --check ROOT MODULE INSTANCE [NAME VALUE ...]")
 
 
 if __name__ == "__main__":
