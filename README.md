@@ -213,6 +213,11 @@ with them on).
 | `tmk_post_write`, the write manager of `tmk_post`, slow corner at 2,500 ps, no placement | 765 cells, 101.2 um2, worst setup slack +1,292.5 ps (`frame_start_i` to `burst_take_o`) | none | `make synth UNIT=tmk_post_write` (earlier tree) |
 | Weight generator of `tmk_cwgt` as one module (`tmk_cwgt_weight`, at 94281d2), then split into its vertical and horizontal parts | 56,248 cells and 7,657 um2 as one module, then 33,282 cells and 4,833 um2 (`tmk_cwgt_vweight`) and 22,337 cells and 2,800 um2 (`tmk_cwgt_hweight`), and with their shared functions in `tmk_pkg` 33,215 cells (+1,402.3 ps) and 22,282 cells (+1,427.0 ps) | none | `make synth UNIT=<module>` (earlier tree) |
 
+`.ci/run` on a clean clone of cdf6316, the tree whose layout configuration
+reads each unit's parameters from the RTL, with an empty HOME passed every
+stage in 2,042 s (elab, lint, formal, test, coverage and mutants ended 157 s,
+552 s, 669 s, 1,826 s, 1,967 s and 2,042 s after its start, lint with
+`make pnr-params`), with 186 top-level tests passing.
 `.ci/run` on a clean clone of 2f80881, the tree with the search offset
 before its last document and layout-configuration changes, with an empty HOME
 passed every stage in 2,478 s, beside a layout and a full-frame run that kept
