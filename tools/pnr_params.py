@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Parameters of a layout unit, read by slang from its instance in tmk_top."""
 
+import functools
 import json
 import re
 import subprocess
@@ -23,6 +24,8 @@ def sources(root):
     return [f"{root}/{name}" for name in names] + [f"{root}/syn/asap7/fakeram7_bb.sv"]
 
 
+# Type parameters are resolved through the parents, so each scope is elaborated once
+@functools.lru_cache(maxsize=None)
 def parameters(root, top, scope, overrides):
     """Module name, and name -> (kind, value, local, type) of every parameter of the body at scope"""
     command = ["slang", "-q", "--top", top, *sources(root), "--ast-json", "-", "--ast-json-scope", scope]
@@ -56,7 +59,7 @@ def resolve(root, scope, type_name):
     if match is None or "." not in scope:
         return type_name
     parent = scope.rsplit(".", 1)[0]
-    module, given = parameters(root, "tmk_top", parent, [])
+    module, given = parameters(root, "tmk_top", parent, ())
     entry = given.get(match.group(2))
     if module != match.group(1) or entry is None or entry[0] != "type":
         return type_name
@@ -73,10 +76,10 @@ def decimal(name, value, kind_type):
 
 def flow_params(root, module, instance):
     """Name Value pairs of the parameters in which the instance differs from the module's defaults"""
-    name, given = parameters(root, "tmk_top", instance, [])
+    name, given = parameters(root, "tmk_top", instance, ())
     if name != module:
         fail(f"{instance} is an instance of {name}, not of {module}")
-    _, defaults = parameters(root, module, module, [])
+    _, defaults = parameters(root, module, module, ())
     pairs = []
     for param, (kind, value, local, kind_type) in given.items():
         if local or defaults.get(param, (None, None))[1] == value:
@@ -91,8 +94,8 @@ def check(root, module, instance, words):
     """The module alone with the given parameters has every parameter of the instance"""
     if len(words) % 2:
         fail(f"odd parameter list {words}")
-    overrides = list(zip(words[0::2], words[1::2]))
-    _, given = parameters(root, "tmk_top", instance, [])
+    overrides = tuple(zip(words[0::2], words[1::2]))
+    _, given = parameters(root, "tmk_top", instance, ())
     _, alone = parameters(root, module, module, overrides)
     differ = [
         f"{param} is {alone.get(param, ('', 'missing'))[1]} in the flow and {entry[1]} in {instance}"
